@@ -1,0 +1,510 @@
+Leeward-LSU interface specification
+===================================
+
+Leeward-LSU is the load-store unit and L1 data cache of a two-thread RV64GC core.
+The core hands it memory operations in program order at dispatch, issues them out of
+order, and commits them in order. The block answers loads in four cycles on a hit,
+keeps committed stores until they are written into a line held in M, and keeps the
+cache coherent with an inclusive L2 over four channels. This note specifies what is
+seen at the ports and registers. A testbench and a reference model can be written
+from it alone.
+
+Conventions
+-----------
+
+* One clock ``clk``, rising edge. One active-low reset ``rst_n``, asserted
+  asynchronously and released inside the block through a two-flop synchronizer.
+* A transfer on a valid/ready pair happens in a cycle where both are high. Unless a
+  port says otherwise, ready may depend on valid and on the other inputs of the same
+  cycle, and valid must not depend on ready.
+* Ports without a ready (responses, order violation, late response, probe answers
+  inside the block) must be taken by the receiver in the cycle they are valid.
+* Per-slot fields of a multi-slot port are packed with slot 0 in the low bits
+  (for example ``disp_ld_rob[ROB_W-1:0]`` is slot 0).
+* Threads are numbered 0 and 1. ``thread`` fields are one bit.
+* A ROB id is ``ROB_W`` bits: a ``ROB_W-1``-bit index and a wrap bit in the top bit.
+  Id ``a`` is older than id ``b`` of the same thread when the indices differ and
+  ``(a.index < b.index) == (a.wrap == b.wrap)``. The core keeps at most
+  ``2**(ROB_W-1)`` operations of a thread in flight.
+* An LQ or SQ index names an entry inside its thread's half of the queue.
+
+Parameters
+----------
+
+========================= ======= ==================================================
+Parameter                 Default Meaning
+========================= ======= ==================================================
+LQ_ENTRIES                32      load queue entries per thread
+SQ_ENTRIES                24      store queue entries per thread
+CSB_ENTRIES               16      committed store buffer lines, shared
+CSB_THREAD_MAX            12      CSB lines one thread may hold
+MSHRS                     16      miss status holding registers, shared
+TARGETS                   8       targets per MSHR
+FILL_BUFFERS              4       line fill buffers
+WBB_ENTRIES               8       write-back buffer lines
+WBB_THREAD_MAX            6       write-back lines one thread may hold
+SETS                      64      cache sets (8 ways, 64-byte lines)
+TLB_ENTRIES               32      DTLB entries
+PA_W                      44      physical address width
+ROB_W                     8       ROB id width
+ASID_W                    16      address space id width
+========================= ======= ==================================================
+
+Index widths are ``$clog2`` of the entry counts. ``SRC_W`` is the larger of the MSHR
+and write-back index widths.
+
+Encodings
+---------
+
+The names below are localparams of the shared include file (``lw_defs.vh``).
+
+============= ===== ===================================================================
+Field         Value Meaning
+============= ===== ===================================================================
+size          0..3  1, 2, 4 or 8 bytes
+store op      0     store
+              1     FENCE (any kind is treated as FENCE RW,RW)
+              2     LR
+              3     SC
+              4     AMO (function in ``disp_st_amo_func``)
+AMO function  0..8  SWAP, ADD, XOR, AND, OR, MIN, MAX, MINU, MAXU
+store pos     0     store is older than both load slots of its thread
+              1     store is after load slot 0 and before load slot 1
+              2     store is younger than both load slots
+load kind     0     data
+              1     miss (data follows on the late port)
+              2     replay (cause in ``ld_rsp_cause``)
+              3     exception (cause in ``ld_rsp_cause``)
+store kind    0     done
+              2     replay (cause tlb_miss)
+              3     exception
+replay cause  0     tlb_miss
+              1     bank
+              2     mshr_quota
+              3     order
+              4     fwd_partial
+              5     busy (line locked by an atomic)
+exception     0     misaligned (the access crosses a 64-byte line)
+              1     access fault
+              2     page fault
+late kind     0     load data
+              1     atomic result
+============= ===== ===================================================================
+
+Core ports
+----------
+
+Dispatch
+~~~~~~~~
+
+================== === ============= =====================================================
+Signal             Dir Width         Meaning
+================== === ============= =====================================================
+disp_ld_valid      in  2             load slot valid
+disp_ld_thread     in  2             thread of each load slot
+disp_ld_rob        in  2*ROB_W       ROB id
+disp_ld_size       in  2*2           size
+disp_ld_signed     in  2             sign-extend the result
+disp_ld_ready      out 2             slot accepted when valid
+disp_ld_lq_idx     out 2*LQ_IDX_W    LQ index given to the load, same cycle
+disp_st_valid      in  1             store slot valid
+disp_st_thread     in  1             thread
+disp_st_rob        in  ROB_W         ROB id
+disp_st_op         in  3             store op
+disp_st_amo_func   in  4             AMO function
+disp_st_size       in  2             size
+disp_st_pos        in  2             place among the same-thread load slots
+disp_st_ready      out 1             slot accepted when valid
+disp_st_sq_idx     out SQ_IDX_W      SQ index given, same cycle
+================== === ============= =====================================================
+
+Operations of one thread are dispatched in program order. In one cycle, load slot 0
+is older than load slot 1, and ``disp_st_pos`` places the store slot among the load
+slots of the same thread. Slots of different threads are unordered.
+
+A slot is accepted when its thread has a free entry in the queue it needs, counting
+entries taken by older same-thread slots of that cycle, and every older slot of the
+same thread presented in that cycle is accepted too. A thread that lacks room stalls
+only its own slots. Indices are given in allocation order, so the LQ and SQ indices of
+a thread advance by one per accepted operation and wrap at the queue size.
+
+Load issue and response
+~~~~~~~~~~~~~~~~~~~~~~~
+
+================== === ============= =====================================================
+Signal             Dir Width         Meaning
+================== === ============= =====================================================
+iss_ld_valid       in  2             issue on pipe 0 and pipe 1
+iss_ld_thread      in  2             thread
+iss_ld_lq_idx      in  2*LQ_IDX_W    LQ index
+iss_ld_base        in  2*64          base register
+iss_ld_offset      in  2*12          signed offset
+iss_ld_ready       out 2             pipe takes an issue
+ld_rsp_valid       out 2             response of each pipe
+ld_rsp_thread      out 2             thread
+ld_rsp_rob         out 2*ROB_W       ROB id of the load
+ld_rsp_lq_idx      out 2*LQ_IDX_W    LQ index
+ld_rsp_kind        out 2*2           load kind
+ld_rsp_cause       out 2*3           replay cause or exception
+ld_rsp_data        out 2*64          result, sign- or zero-extended to 64 bits
+================== === ============= =====================================================
+
+A load issued in cycle t on a pipe answers on the same pipe's response port in cycle
+t+4, exactly, unless it is flushed first. The address is ``base + offset``. A load
+may be issued again after a replay, as often as the core likes, and a replayed load
+keeps its LQ entry. An issue to an LQ entry that holds no load is ignored, gives no
+response and sets the core interface bit of STATUS.
+
+The outcome is the first that applies:
+
+#. exception misaligned, when the access crosses a 64-byte line (accesses that are
+   misaligned inside a line are performed normally);
+#. page or access fault from translation, then replay tlb_miss;
+#. replay order, when an older FENCE, LR, SC or AMO of the thread is not yet committed
+   (FENCE) or not yet done (LR, SC, AMO);
+#. replay fwd_partial, when the youngest older store of the thread that overlaps the
+   load does not cover every byte of it;
+#. data from that store, when it covers every byte;
+#. data, when the line is in the cache (any of S, E, M) and the load won its banks.
+   Replay bank when it did not;
+#. data, when the line is missing but every byte is in the thread's committed store
+   buffer, or in a fill that has already received the bytes' beat;
+#. replay fwd_partial, when the thread's committed store buffer holds some of the
+   bytes and the rest has not arrived in a fill;
+#. miss, when the load was merged into or allocated an MSHR. Its data comes on the
+   late port;
+#. replay mshr_quota, when neither an MSHR nor a target slot was available within the
+   thread's share.
+
+Committed stores of the load's own thread that are still in the block are merged per
+byte over the cache data, so a load sees every older store of its own thread. It
+never sees the other thread's committed stores before they are written into the line.
+
+Bank conflicts between the pipes and between a pipe and background traffic are
+resolved inside the block. Two loads on different banks always both complete. The
+core should expect bank replays when two loads in one cycle use the same bank, or the
+same bank pair, of the same half of the ways.
+
+Store issue and response
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+================== === ============= =====================================================
+Signal             Dir Width         Meaning
+================== === ============= =====================================================
+st_iss_valid       in  1             issue of a store, LR, SC or AMO
+st_iss_thread      in  1             thread
+st_iss_sq_idx      in  SQ_IDX_W      SQ index
+st_iss_base        in  64            base register
+st_iss_offset      in  12            signed offset
+st_iss_data        in  64            store data (low bytes for smaller sizes)
+st_iss_ready       out 1             issue taken
+st_rsp_valid       out 1             response
+st_rsp_thread      out 1             thread
+st_rsp_rob         out ROB_W         ROB id
+st_rsp_sq_idx      out SQ_IDX_W      SQ index
+st_rsp_kind        out 2             store kind
+st_rsp_cause       out 3             replay cause or exception
+================== === ============= =====================================================
+
+A store is issued once with its address and data, and answers in cycle t+3. Done
+means the address and data are in the SQ. A replay (tlb_miss) asks the core to issue
+it again. A store crossing a 64-byte line takes the misaligned exception. FENCE is
+never issued. LR, SC and AMO are issued only when they are the oldest uncommitted
+operation of their thread, and their results come on the late port.
+
+When a store's address becomes known, every younger load of its thread that has
+already obtained its address and overlaps the store's bytes has read a stale value.
+The oldest such load is reported on the order violation port and will not be
+committed. This includes a load in the same address cycle as the store.
+
+Late response
+~~~~~~~~~~~~~
+
+================== === ============= =====================================================
+Signal             Dir Width         Meaning
+================== === ============= =====================================================
+late_valid         out 1             a late answer
+late_kind          out 1             late kind
+late_thread        out 1             thread
+late_rob           out ROB_W         ROB id
+late_lq_idx        out LQ_IDX_W      LQ index (load data)
+late_sq_idx        out SQ_IDX_W      SQ index (atomic result)
+late_data          out 64            result, sign- or zero-extended
+================== === ============= =====================================================
+
+Every load answered miss receives exactly one late answer, unless it is flushed
+first, in which case it receives none. Late answers come in any order.
+
+Order violation
+~~~~~~~~~~~~~~~
+
+=============== === ======= ==========================================================
+Signal          Dir Width   Meaning
+=============== === ======= ==========================================================
+ordv_valid      out 1       a load must be re-executed
+ordv_thread     out 1       thread
+ordv_rob        out ROB_W   ROB id of the load; the core flushes from it and re-executes
+=============== === ======= ==========================================================
+
+A load is reported in two cases: a store-load violation as above, and an ordering
+hazard. The second arises when a line is taken away by a probe or an eviction, or
+written by the other thread's store, and a load of the same thread to that line has
+already obtained its value while an older load of its thread has not. Each load is
+reported at most once. Its commit is refused (``cmt_ld_ready`` low for it) until the
+core flushes it.
+
+Commit
+~~~~~~
+
+================== === ============= =====================================================
+Signal             Dir Width         Meaning
+================== === ============= =====================================================
+cmt_ld_valid       in  2             load commit slots
+cmt_ld_thread      in  2             thread
+cmt_ld_lq_idx      in  2*LQ_IDX_W    LQ index
+cmt_ld_ready       out 2             commit accepted
+cmt_st_valid       in  1             store-class commit slot
+cmt_st_thread      in  1             thread
+cmt_st_sq_idx      in  SQ_IDX_W      SQ index
+cmt_st_ready       out 1             commit accepted
+================== === ============= =====================================================
+
+Loads commit in program order. A load may be committed once it has its data. A
+commit of a load that is not the thread's oldest is ignored and sets the core interface
+bit of STATUS. Stores, FENCE, LR, SC and AMO commit in program order through the
+store slot. A committed store still counts as committed while it waits inside the
+block. A FENCE, LR, SC or AMO commit is accepted only when the thread has no committed
+store left in the block. Load slot 1 is accepted only together with slot 0 when both
+belong to one thread.
+
+Flush
+~~~~~
+
+================== === ============= =====================================================
+Signal             Dir Width         Meaning
+================== === ============= =====================================================
+flush_valid        in  1             squash
+flush_thread       in  1             thread
+flush_rob          in  ROB_W         first ROB id squashed
+================== === ============= =====================================================
+
+A flush squashes every load and every uncommitted store-class operation of the thread
+whose ROB id is ``flush_rob`` or younger. From the next cycle on no response, late
+answer or order violation comes out for them. Their queue entries are free, and the
+next dispatch of the thread reuses the indices from the first squashed entry on.
+Committed stores, the other thread and an issued atomic are never touched. A fill
+that a squashed load started still completes and the line is installed.
+
+Thread context, SFENCE.VMA and page walker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================== === ============= =====================================================
+Signal             Dir Width         Meaning
+================== === ============= =====================================================
+ctx_satp_mode      in  2*4           satp.MODE per thread (0 Bare, 8 Sv39)
+ctx_asid           in  2*ASID_W      ASID per thread
+ctx_priv           in  2*2           privilege per thread (0 U, 1 S, 3 M)
+ctx_sum            in  2             mstatus.SUM per thread
+ctx_mxr            in  2             mstatus.MXR per thread
+sfence_valid       in  1             SFENCE.VMA request
+sfence_thread      in  1             thread
+sfence_asid_valid  in  1             rs2 was not x0
+sfence_asid        in  ASID_W        ASID
+sfence_va_valid    in  1             rs1 was not x0
+sfence_va          in  64            virtual address
+sfence_ready       out 1             SFENCE.VMA done
+ptw_req_valid      out 1             walk request
+ptw_req_ready      in  1             walker takes it
+ptw_req_thread     out 1             thread
+ptw_req_asid       out ASID_W        ASID
+ptw_req_vpn        out 27            Sv39 VPN
+ptw_rsp_valid      in  1             walk answer
+ptw_rsp_thread     in  1             thread
+ptw_rsp_ppn        in  44            leaf PPN
+ptw_rsp_level      in  2             0 for 4 KiB, 1 for 2 MiB, 2 for 1 GiB
+ptw_rsp_perm       in  8             PTE bits D A G U X W R V
+ptw_rsp_fault      in  2             0 none, 1 page fault, 2 access fault
+================== === ============= =====================================================
+
+The context is static while the thread has memory operations in flight. In Bare mode
+and in M-mode the physical address is the virtual address, and an address with bits
+set above ``PA_W`` takes an access fault. In Sv39 a load that misses the DTLB replays
+with tlb_miss and a walk request is sent, at most one per thread at a time. The
+walker answers every request once. Permissions follow the privileged architecture:
+R for loads (X is enough with MXR), W and D for stores, U pages only in U-mode or in
+S-mode with SUM, A must be set. A PPN with bits set above the physical address takes
+an access fault. Faults are not cached. The block keeps the thread's last fault and
+delivers it to the next access to that page.
+
+SFENCE.VMA completes (``sfence_ready`` high while valid) once the thread has no
+committed store left in the block. It invalidates that thread's entries matching the
+ASID (global entries are kept when an ASID is given) and the address, discards the
+answers of that thread's walks already in flight, and forgets the kept fault. The
+other thread is never affected.
+
+Configuration bus and registers
+-------------------------------
+
+================== === ====== ========================================================
+Signal             Dir Width  Meaning
+================== === ====== ========================================================
+csr_valid          in  1      access
+csr_write          in  1      write when high, read when low
+csr_addr           in  12     byte offset of a 64-bit register
+csr_wdata          in  64     write data
+csr_ready          out 1      access taken
+csr_rvalid         out 1      read data valid, the cycle after a read is taken
+csr_rdata          out 64     read data
+status_error       out 1      high while any STATUS bit is set
+================== === ====== ========================================================
+
+============== ====== ======= ========================================================
+Register       Offset Access  Content
+============== ====== ======= ========================================================
+WAY_MASK_T0    0x000  RW      ways thread 0 may allocate into, bits 7:0, reset 0xFF.
+                              A write of zero stores 0xFF.
+WAY_MASK_T1    0x008  RW      the same for thread 1
+MSHR_FLOOR     0x010  RW      MSHRs reserved for each thread, bits 3:0, reset 4.
+                              Values above 8 are stored as 8.
+STATUS         0x018  RW1C    bit 0 protocol error on the L2 link, bit 1 core
+                              interface misuse. Sticky.
+counters T0    0x100  RO/WC   thread 0 counters, 8 bytes apart, in the order below
+counters T1    0x180  RO/WC   thread 1 counters
+============== ====== ======= ========================================================
+
+Counter order: LQ occupancy, SQ occupancy, CSB occupancy, MSHR occupancy (these four
+read the current value and ignore writes), then replays by cause (tlb_miss, bank,
+mshr_quota, order, fwd_partial, busy), load misses, dispatch stall cycles. Event
+counters are 64 bits, wrap, and clear on any write. A load response counts once for
+its kind. A dispatch stall cycle is a cycle in which a presented slot of the thread is
+refused. Unused offsets read zero. A mask or floor change applies to the next
+allocation. Nothing already held is taken back.
+
+Isolation
+---------
+
+Each thread owns half of the LQ and SQ. The shared pools are governed as follows.
+
+* MSHRs: a thread holding fewer than MSHR_FLOOR MSHRs is never refused one. A thread
+  may hold at most ``MSHRS - MSHR_FLOOR``. It takes one beyond its floor only while
+  the free MSHRs exceed what the other thread still needs to reach its floor, and not
+  at all while it holds ``MSHRS/2`` or more and the other thread was refused one in the
+  last 64 cycles.
+* Targets: a thread fills at most ``TARGETS - 1`` target slots of one MSHR.
+* CSB: a thread holds at most CSB_THREAD_MAX lines.
+* Write-back buffer: each thread is guaranteed ``min(MSHR_FLOOR, 4)`` entries and holds
+  at most WBB_THREAD_MAX.
+* Ways: a thread allocates only into the ways of its mask. Hits are allowed in every
+  way.
+* Banks: no thread wins a contended bank twice in a row.
+
+L2 link
+-------
+
+================ === ====== =============================================================
+Signal           Dir Width  Meaning
+================ === ====== =============================================================
+acq_valid        out 1      acquire
+acq_ready        in  1
+acq_op           out 2      0 GetS, 1 GetM, 2 Upgrade
+acq_addr         out PA_W   address of the first access; bit 5 names the critical beat
+acq_source       out SRC_W  MSHR index, echoed on the grant
+gnt_valid        in  1      grant channel
+gnt_ready        out 1
+gnt_op           in  2      0 GrantData, 1 Grant, 2 ReleaseAck
+gnt_param        in  2      state granted by GrantData (1 S, 2 E, 3 M)
+gnt_source       in  SRC_W  acquire source, or write-back index for ReleaseAck
+gnt_beat         in  1      half of the line in this beat (0 bytes 0-31, 1 bytes 32-63)
+gnt_data         in  256    beat data, byte 0 of the beat in bits 7:0
+rel_valid        out 1      release channel
+rel_ready        in  1
+rel_op           out 2      0 ReleaseData, 1 ProbeAck, 2 ProbeAckData, 3 GrantAck
+rel_param        out 2      state kept after a probe (0 I, 1 S); 0 otherwise
+rel_addr         out PA_W   line address, low 6 bits zero
+rel_source       out SRC_W  write-back index (ReleaseData), acquire source (GrantAck)
+rel_beat         out 1      half of the line in this beat
+rel_data         out 256    beat data
+prb_valid        in  1      probe
+prb_ready        out 1
+prb_op           in  1      0 toS, 1 toN
+prb_addr         in  PA_W   line address
+================ === ====== =============================================================
+
+The L1 holds each line in MESI. The L2 is inclusive, is the point of coherence, and
+serializes requests per line.
+
+* GetS asks for a line in I. GrantData answers with S or E, or M. GetM asks for a line
+  in I to write it. GrantData answers with M. Upgrade asks for M on a line held in S.
+  Grant (no data) answers it, or GrantData with M when the L2 has meanwhile taken the
+  S copy away with a probe.
+* GrantData is two beats, the critical beat (named by ``acq_addr[5]``) first. The two
+  beats of one grant are consecutive on the channel.
+* The L1 answers every grant with one GrantAck carrying the line address and the
+  source. The L2 sends no probe for that line to this L1 between the grant and its
+  GrantAck.
+* A dirty line leaving the L1 sends ReleaseData (two beats, beat 0 first) and waits
+  for ReleaseAck. Clean lines leave silently, so the L2 may probe a line the L1 no
+  longer holds.
+* Probe toS leaves the line in S at most, and toN leaves it in I. The answer is
+  ProbeAckData (two beats, beat 0 first) when the L1 held the line in M, and ProbeAck
+  otherwise. ``rel_param`` gives the state kept. A probe is answered from the L1's
+  state at the time, also when an acquire for the line is outstanding.
+* A probe that finds the line in the write-back buffer with its ReleaseData not yet
+  sent is answered with ProbeAckData, and that ReleaseData is never sent. If the
+  ReleaseData has been sent, the probe is answered with ProbeAck and the ReleaseAck
+  still follows.
+* The L1 never acquires a line while its ReleaseData or its write-back entry for that
+  line is pending.
+* The grant and release channels never wait on the acquire channel. The L1 sinks grant
+  beats within a bounded time. The L2 must sink releases.
+* Messages on one channel are taken in order. Messages on different channels are
+  unordered.
+* A message that the L1 does not expect in its state (a grant for a source with no
+  acquire outstanding, a beat out of order, a ReleaseAck for nothing sent) is consumed
+  and sets the protocol bit of STATUS.
+
+Memory ordering
+---------------
+
+The block keeps RVWMO for its two threads, which behave as two harts, against every
+other hart behind the L2.
+
+* A store becomes visible to the other thread and to other harts at one point, when it
+  is written into a line held in M. Until then only its own thread sees it.
+* Loads of one thread to one address never return values out of order (CoRR), also
+  when the other thread or another hart writes the address.
+* FENCE orders every older memory operation of the thread before every younger one.
+  Atomics act as if they had aq and rl set.
+* Loads may perform out of order. The order violation port is how the block asks the
+  core to re-execute a load whose value would break these rules.
+
+Where requests meet
+-------------------
+
+* Two loads to one line in one cycle that both miss make one MSHR with two targets.
+* A load to a line whose fill has received the load's beat returns data (hit under
+  fill). A load to a beat not yet received is answered miss and then late.
+* A store and a younger load of the thread checking addresses in the same cycle: the
+  load is reported on the order violation port if it overlaps.
+* A committed store and a later load of its thread always meet in the block: the load
+  sees the store's bytes.
+* The two threads' committed stores to one line are written in some order. The order
+  is free.
+* A probe and a committed store to one line: the store is either written before the
+  probe reads the line (and goes with the probe's data), or after the line comes back
+  in M. It is never lost.
+* A probe that finds an acquire for its line outstanding is answered from the current
+  state. The grant then answers the acquire.
+* A victim choice and a drain lookup on one line in one cycle: the victim wins and the
+  store goes through a new acquire.
+
+Reset
+-----
+
+While ``rst_n`` is low, and until the synchronizer releases the block two clock edges
+after ``rst_n`` rises, every ready output is low, every valid output is low, and the
+block ignores its inputs. All queues, MSHRs, buffers and valid and MESI state bits are
+cleared. Tags, data and replacement bits are not. The L2 side must be reset together
+with the block. In the first cycle after the release every ready is high again
+(``disp_ld_ready``, ``iss_ld_ready`` and the others), and a transfer in that cycle is
+taken. Inputs without a ready (flush, commit valid) must be low until then.

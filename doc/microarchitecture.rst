@@ -1,0 +1,249 @@
+Leeward-LSU microarchitecture
+=============================
+
+This note fixes the boundaries between the units of Leeward-LSU. The ports seen by
+the core and the L2 are specified in the interface specification. The wires named
+here are those of ``lw_top``, and the port names are those of each unit.
+
+All units run on one clock. Every unit gets the synchronized active-low reset from
+``lw_rst_sync``. Control state is reset asynchronously. Tags, data and PLRU bits are
+not reset. A vector of per-client fields is packed with client 0 in the low bits.
+
+Geometry and widths
+-------------------
+
+We use these names throughout.
+
+=========== =============================================================
+Name        Meaning
+=========== =============================================================
+PA_W        physical address width, 44
+LINE_W      line address width, ``PA_W - 6`` (PA[43:6])
+SET_W       set index width, VA[6 +: SET_W] (64 sets give VA[11:6])
+TAG_W       tag width, PA[PA_W-1 : 6+SET_W]
+ROB_W       ROB identifier, index and a wrap bit in the top bit
+LQ_IDX_W    LQ index within a thread, entries per thread are LQ_ENTRIES
+SQ_IDX_W    SQ index within a thread, entries per thread are SQ_ENTRIES
+=========== =============================================================
+
+A line is 64 bytes in 8 banks of 8 bytes. Bank ``b`` holds bytes ``8b`` to ``8b+7``
+of the line. A 512-bit line vector holds bank ``b`` in bits ``64b +: 64``, and byte
+``k`` of the line in bits ``8k +: 8``. A 256-bit beat carries bytes 0 to 31 (beat 0)
+or 32 to 63 (beat 1).
+
+"Load-aligned" data means 8 bytes where byte 0 is the byte at the load's address,
+byte 1 the next one, and so on, up to the load's size. Bytes beyond the size are
+don't-care. Every forwarding source hands data to the load pipe load-aligned, with a
+per-byte mask in the same order.
+
+Load pipe timing
+----------------
+
+A load issued in cycle t is in S1 at t, S2 at t+1, S3 at t+2, S4 at t+3, and its
+response is registered at the end of S4 and seen by the core at t+4.
+
+===== ===================================================================================
+Stage Work and unit traffic
+===== ===================================================================================
+S1    Add base and offset. Read the LQ entry (``lq_rd_*``, combinational from the LSQ).
+      Send VA to the DTLB (``tlb_*_s1``). Send the set to the tag array (``tag_rd_s1``).
+      Line-crossing check from VA[5:0] and the size.
+S2    DTLB answer (``tlb_*_s2``, combinational from registers). Tag rows arrive
+      (``tag_row_s2``, ``state_row_s2``, registered). Tag compare. On a hit, request the
+      banks (``bank_req_s2``) and get ``bank_gnt_s2`` in the same cycle. Broadcast the
+      address (``addr_*_s2``) to the LSQ and the CSB when the load translated without
+      fault and is not flushed.
+S3    Bank data (``bank_data_s3``), SQ result (``fwd_*_s3``, ``order_replay_s3``), CSB
+      bytes (``csb_*_s3``), all registered by their units at the end of S2. Decide the
+      outcome. On a miss, send ``miss_*_s3`` to the MSHR file. Touch the PLRU on a hit.
+S4    MSHR answer (``mshr_*_s4``, registered). Merge, sign-extend, register the response.
+===== ===================================================================================
+
+Outcome priority in S3, first match wins:
+
+#. misaligned (crosses a line), then DTLB exception, then DTLB miss (replay tlb_miss);
+#. ``order_replay_s3`` (replay order);
+#. ``fwd_partial_s3`` (replay fwd_partial);
+#. ``fwd_hit_s3`` with full cover: data is ``fwd_data_s3``;
+#. tag hit: if ``bank_gnt_s2`` was given, data is the array bytes with the CSB bytes
+   merged over them per byte (``csb_mask_s3``); otherwise replay bank;
+#. tag miss and ``csb_mask_s3`` covers every byte: data is the CSB bytes;
+#. tag miss and the CSB covers some bytes: lookup-only request to the MSHR file
+   (``miss_alloc_s3`` low). ``LW_MK_DATA`` gives data with the CSB bytes merged over
+   it. ``LW_MK_NODATA`` replays with fwd_partial;
+#. tag miss: allocating request (``miss_alloc_s3`` high). ``LW_MK_DATA`` gives data
+   (hit under fill) with CSB bytes merged, ``LW_MK_TARGET`` answers miss,
+   ``LW_MK_REFUSED`` replays with mshr_quota.
+
+A load whose thread is flushed at or before its ROB id is dropped from the next cycle
+on. It sends no miss request from then on and gives no response.
+
+LSQ and load pipes
+------------------
+
+``pipe_rd_*_s1`` is a combinational read of the LQ entry named at issue. ``valid`` is
+low for an entry that is not allocated. The pipe then drops the load and pulses
+``err_core_if``.
+
+``pipe_addr_*_s2`` records the load's physical address and size in its LQ entry and
+marks it issued. In the same cycle the LSQ searches the thread's SQ for the youngest
+older store that overlaps any byte, and registers for S3:
+
+* ``fwd_hit``: an older store overlaps, ``fwd_partial``: it does not cover every byte;
+* ``fwd_data``: the store's bytes, load-aligned, valid when ``fwd_hit`` and not
+  ``fwd_partial``;
+* ``order_replay``: an older FENCE, LR, SC or AMO of the thread is not yet committed
+  and done.
+
+Older stores are found by queue position. Each load records at dispatch the SQ tail
+of its thread, and every committed store still in the SQ counts as older than every
+uncommitted load of its thread, whatever the ROB ids. Older stores whose address is
+unknown are passed over.
+
+The LSQ watches the load responses and the late port to track each load. A response
+of kind data or exception, or a late answer, makes the load performed. Replay returns
+it to not issued. Miss leaves it waiting for its late answer.
+
+Ordering notifications
+----------------------
+
+``ntf_valid[s]`` with ``ntf_line`` and ``ntf_thread_mask`` tells the LQs that line
+``ntf_line`` was taken away from (probe, eviction) or written by another hart (the
+other thread's drain). Source 0 is eviction, 1 is probe, 2 is drain. The LQ of every
+thread whose bit is set flags each load to that line that is issued or performed and
+has an older load that is not performed. The LQ applies a notification in the cycle it
+arrives and again in the next cycle, and in both cycles it also matches the loads in
+S2 of either pipe (``pipe_addr_*_s2``), so that a load that read the tags just before
+the change is caught. A flagged load is reported once on the order violation port and
+its commit is refused.
+
+Committed stores
+----------------
+
+Committed stores leave the SQ in program order, one per cycle, through
+``csb_cmt_*`` with a valid/ready handshake. Data is the store's data as issued (low
+bytes used for smaller sizes) and ``pa`` its byte address. ``thread_busy[t]`` is high
+while thread t holds any CSB entry. ``st_drained[t]`` from the LSQ is high when thread
+t has no committed store in the SQ and ``thread_busy[t]`` is low.
+
+``fwd_*_s2`` on the CSB is the pipe's S2 address broadcast. The CSB registers for S3
+the load-aligned bytes of the load's own thread entry for that line, and their mask.
+
+Arrays
+------
+
+Tags and MESI state are flops with these ports.
+
+* Pipe reads: ``tag_rd_s1`` with ``tag_set_s1`` registers the 8-way row for S2. These
+  reads see the state before any write of the same cycle.
+* Maintenance lookups, client 0 probe and client 1 drain: ``mnt_req`` with set and
+  tag. One is granted a cycle (``mnt_gnt``, combinational), probe first. The result
+  (hit, way, state) is registered and valid in the next cycle on ``mnt_rsp_*``. It
+  reflects every tag and state write of the lookup cycle, so a victim chosen in the
+  lookup cycle is seen as a miss.
+* Victim read: ``vic_set`` gives ``vic_tag_row`` and ``vic_state_row`` combinationally
+  from the current flops.
+* Writes, all at the clock edge: ``inv`` (victim leaves the array, state I),
+  ``inst`` (tag and state of an install or an Upgrade completion), ``stw[c]`` (state of
+  one way, client 0 probe downgrade, client 1 drain E to M). Units never write one way
+  in one cycle through two ports.
+
+Each bank is two one-port 256x64 macros (ways 0 to 3 and ways 4 to 7) behind
+``lw_sram_1p``. The arbiter grants each macro to one requester a cycle.
+
+* Load pipes: ``bank_req_s2`` with a bank mask (one bank, or two adjacent ones for a
+  load that crosses an 8-byte boundary), way and set. ``bank_gnt_s2`` is high when
+  every requested macro was granted. The words come back on ``bank_data_s3`` (bank
+  ``b`` in bits ``64b +: 64``).
+* Background clients 0 refill, 1 drain, 2 write-back read-out, 3 probe read-out:
+  ``bg_req`` with a bank mask, way, set, write flag and data. ``bg_gnt`` has a bit per
+  bank granted this cycle, and a client asks again for the rest. Read data for granted
+  banks arrives on ``bg_rdata`` in the next cycle. Writes are whole 8-byte words.
+
+Background requests first ask only for macros that no load in S2 has claimed in that
+cycle. A background request that has waited 8 cycles contends normally. Among
+contenders the arbiter goes round-robin, and no thread wins a contended macro twice in
+a row.
+
+MSHR file and load misses
+-------------------------
+
+``req_*_s3`` come from the pipes in S3. The MSHR file answers each on ``rsp_*_s4`` in
+the next cycle with one of ``LW_MK_DATA`` (all the load's bytes are in a fill buffer
+beat that has arrived, data load-aligned), ``LW_MK_TARGET`` (merged into an MSHR, or a
+new MSHR was allocated), ``LW_MK_REFUSED`` or ``LW_MK_NODATA`` (lookup only). Two
+same-cycle misses to one line make one MSHR with two targets.
+
+An MSHR and its fill buffer stay searchable for at least two cycles after the install
+writes the tags, so a load that read the tags before the install still finds the line
+in S3.
+
+Allocation follows the floor and cap rule of the specification. Each thread may fill
+at most ``TARGETS - 1`` target slots of one MSHR.
+
+After allocation an MSHR asks ``lw_evict`` for a victim (``vic_req_*``, one request a
+cycle). ``vic_gnt`` answers in the same cycle with the way, or low when no way
+qualifies, and the MSHR asks again later. ``vic_settled_*`` follows when the victim's
+data has been read out into the write-back buffer, or in the next cycle for a clean or
+invalid victim. An MSHR sends its acquire only after its victim is settled and no
+valid write-back buffer entry holds its line (``wbb_valid``, ``wbb_line``).
+``rsv_*`` lists the way that every valid MSHR holds, from victim choice until the MSHR
+frees. ``lw_evict`` never picks a reserved way.
+
+Grant beats arrive on ``gnt_*`` from the agent. The fill buffer takes them. Load
+targets are answered on the late port, one per cycle, as soon as their beat is there.
+The install writes all 8 banks through background client 0, then the tag and state in
+one cycle through ``inst_*``, and touches the PLRU. GrantAck goes out through
+``gack_*`` once the install is done and every target is answered, cancelled or done.
+
+Store misses
+------------
+
+The CSB asks for an MSHR with ``sm_req_*``: GetM for a line in I, or Upgrade with the
+way for a line in S. ``sm_req_ready`` accepts it. The MSHR file refuses a store miss
+while any MSHR holds the line. After the install, and after every load target of that
+MSHR is answered, ``sm_fill_*`` tells the CSB entry to write its bytes into the way.
+The CSB answers ``sm_done_*`` when the write is done, and only then may the MSHR send
+GrantAck. ``line_chk_line`` and ``line_chk_busy`` let the drain skip a line that any
+MSHR holds.
+
+Drain
+-----
+
+The drain picks a ready entry, alternating threads when both have one, and looks its
+line up on maintenance client 1. It does not start on a line that the probe engine has
+pinned. In M or E it drives ``pin_*`` for that set and way until the write is done,
+writes full words directly and partial words by read, merge and write through
+background client 1, sets M through ``stw[1]``, notifies the other thread's LQ
+(``ntf``, source 2) and frees the entry. In S or I it makes a store miss.
+
+Victim choice and write-back
+----------------------------
+
+``lw_evict`` keeps the tree PLRU bits of each set. It picks, from the live state read
+through ``vic_set``, a way inside the thread's way mask that is not reserved and not
+pinned (``pin_*``, client 0 drain, client 1 probe), preferring invalid ways, then the
+PLRU order. The chosen way leaves the array at once through ``inv_*``. A dirty (M)
+victim takes a write-back buffer entry, whose data is read out through background
+client 2. A thread is guaranteed ``min(MSHR_FLOOR, 4)`` entries and may hold at most
+``WBB_THREAD_MAX``. Without an entry, ``vic_gnt`` stays low. Every eviction of a valid
+line notifies both LQs (source 0). The entry sends ReleaseData through ``rel_*`` and
+frees on ReleaseAck (``rack_*``).
+
+Coherence agent
+---------------
+
+``lw_coh`` passes the MSHRs' acquires to the L2, sends GrantData and Grant to the MSHR
+file and ReleaseAck to ``lw_evict``, and orders the release channel among ReleaseData,
+probe answers and GrantAck. A two-beat message is never interleaved with another.
+
+The probe engine takes one probe at a time. It looks the line up on maintenance
+client 0 and checks the write-back buffer through ``prb_chk_line``. A line in the
+array is pinned through ``pin_*`` and waits while the drain has the same way pinned.
+A line in M is read out through background client 3 and answered with ProbeAckData.
+The state is written through ``stw[0]`` (toS gives S, toN gives I), and both LQs are
+notified (source 1). A line in the write-back buffer waits for its read-out, then
+answers ProbeAckData from ``prb_wbb_data``. If the buffer has not sent its release,
+the probe drops it with ``prb_wbb_drop`` and the entry frees. If the release has been
+sent, the probe answers ProbeAck without data. A line in neither place is answered
+with ProbeAck. A message that the agent does not expect sets ``err_protocol``.
