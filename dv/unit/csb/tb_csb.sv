@@ -1,0 +1,872 @@
+module tb_csb;
+
+  localparam int CSB_ENTRIES = 16;
+  localparam int CSB_THREAD_MAX = 12;
+  localparam int CSB_IDX_W = 4;
+  localparam int PA_W = 44;
+  localparam int SET_W = 6;
+  localparam int TAG_W = PA_W - 6 - SET_W;
+  localparam int LINE_W = PA_W - 6;
+
+  // Lines of the test live in sets 0 to 7 and ways 0 to 3, one home way per line.
+  localparam int POOL_SETS = 8;
+  localparam int POOL_WAYS = 4;
+  localparam int LINES = POOL_SETS * POOL_WAYS;
+  localparam int SM_SLOTS = 4;
+  localparam int WATCHDOG = 400000;
+
+  localparam logic [1:0] ST_I = 2'd0;
+  localparam logic [1:0] ST_S = 2'd1;
+  localparam logic [1:0] ST_E = 2'd2;
+  localparam logic [1:0] ST_M = 2'd3;
+
+  logic clk = 1'b0;
+  logic rst_n_in = 1'b1;
+  logic rst_n;
+
+  // A falling edge at time 1 resets the synchronizer from any initial state.
+  initial #1 rst_n_in = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic                       cmt_valid;
+  logic                       cmt_thread;
+  logic [           PA_W-1:0] cmt_pa;
+  logic [                1:0] cmt_size;
+  logic [               63:0] cmt_data;
+  logic                       cmt_ready;
+  logic [                1:0] thread_busy;
+  logic [                1:0] fwd_valid_s2;
+  logic [                1:0] fwd_thread_s2;
+  logic [         2*PA_W-1:0] fwd_pa_s2;
+  logic [                3:0] fwd_size_s2;
+  logic [               15:0] fwd_mask_s3;
+  logic [              127:0] fwd_data_s3;
+  logic                       mnt_req;
+  logic [          SET_W-1:0] mnt_set;
+  logic [          TAG_W-1:0] mnt_tag;
+  logic                       mnt_gnt;
+  logic                       mnt_rsp_valid;
+  logic                       mnt_rsp_hit;
+  logic [                2:0] mnt_rsp_way;
+  logic [                1:0] mnt_rsp_state;
+  logic                       stw_valid;
+  logic [          SET_W-1:0] stw_set;
+  logic [                2:0] stw_way;
+  logic [                1:0] stw_state;
+  logic                       bg_req;
+  logic                       bg_write;
+  logic                       bg_thread;
+  logic [                7:0] bg_mask;
+  logic [          SET_W-1:0] bg_set;
+  logic [                2:0] bg_way;
+  logic [              511:0] bg_wdata;
+  logic [                7:0] bg_gnt;
+  logic [              511:0] bg_rdata;
+  logic                       pin_valid;
+  logic [          SET_W-1:0] pin_set;
+  logic [                2:0] pin_way;
+  logic                       probe_pin_valid;
+  logic [          SET_W-1:0] probe_pin_set;
+  logic [                2:0] probe_pin_way;
+  logic                       ntf_valid;
+  logic [         LINE_W-1:0] ntf_line;
+  logic [                1:0] ntf_thread_mask;
+  logic                       sm_req_valid;
+  logic                       sm_req_thread;
+  logic [      CSB_IDX_W-1:0] sm_req_idx;
+  logic [         LINE_W-1:0] sm_req_line;
+  logic                       sm_req_upgrade;
+  logic [                2:0] sm_req_way;
+  logic                       sm_req_ready;
+  logic                       sm_fill_valid;
+  logic [      CSB_IDX_W-1:0] sm_fill_idx;
+  logic [                2:0] sm_fill_way;
+  logic                       sm_done_valid;
+  logic [      CSB_IDX_W-1:0] sm_done_idx;
+  logic [         LINE_W-1:0] line_chk_line;
+  logic                       line_chk_busy;
+  logic [2*(CSB_IDX_W+1)-1:0] occ;
+
+  lw_rst_sync u_rst_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n_in),
+      .rst_n_out(rst_n)
+  );
+
+  lw_csb #(
+      .CSB_ENTRIES   (CSB_ENTRIES),
+      .CSB_THREAD_MAX(CSB_THREAD_MAX),
+      .CSB_IDX_W     (CSB_IDX_W),
+      .PA_W          (PA_W),
+      .SET_W         (SET_W),
+      .TAG_W         (TAG_W),
+      .LINE_W        (LINE_W)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cmt_valid      (cmt_valid),
+      .cmt_thread     (cmt_thread),
+      .cmt_pa         (cmt_pa),
+      .cmt_size       (cmt_size),
+      .cmt_data       (cmt_data),
+      .cmt_ready      (cmt_ready),
+      .thread_busy    (thread_busy),
+      .fwd_valid_s2   (fwd_valid_s2),
+      .fwd_thread_s2  (fwd_thread_s2),
+      .fwd_pa_s2      (fwd_pa_s2),
+      .fwd_size_s2    (fwd_size_s2),
+      .fwd_mask_s3    (fwd_mask_s3),
+      .fwd_data_s3    (fwd_data_s3),
+      .mnt_req        (mnt_req),
+      .mnt_set        (mnt_set),
+      .mnt_tag        (mnt_tag),
+      .mnt_gnt        (mnt_gnt),
+      .mnt_rsp_valid  (mnt_rsp_valid),
+      .mnt_rsp_hit    (mnt_rsp_hit),
+      .mnt_rsp_way    (mnt_rsp_way),
+      .mnt_rsp_state  (mnt_rsp_state),
+      .stw_valid      (stw_valid),
+      .stw_set        (stw_set),
+      .stw_way        (stw_way),
+      .stw_state      (stw_state),
+      .bg_req         (bg_req),
+      .bg_write       (bg_write),
+      .bg_thread      (bg_thread),
+      .bg_mask        (bg_mask),
+      .bg_set         (bg_set),
+      .bg_way         (bg_way),
+      .bg_wdata       (bg_wdata),
+      .bg_gnt         (bg_gnt),
+      .bg_rdata       (bg_rdata),
+      .pin_valid      (pin_valid),
+      .pin_set        (pin_set),
+      .pin_way        (pin_way),
+      .probe_pin_valid(probe_pin_valid),
+      .probe_pin_set  (probe_pin_set),
+      .probe_pin_way  (probe_pin_way),
+      .ntf_valid      (ntf_valid),
+      .ntf_line       (ntf_line),
+      .ntf_thread_mask(ntf_thread_mask),
+      .sm_req_valid   (sm_req_valid),
+      .sm_req_thread  (sm_req_thread),
+      .sm_req_idx     (sm_req_idx),
+      .sm_req_line    (sm_req_line),
+      .sm_req_upgrade (sm_req_upgrade),
+      .sm_req_way     (sm_req_way),
+      .sm_req_ready   (sm_req_ready),
+      .sm_fill_valid  (sm_fill_valid),
+      .sm_fill_idx    (sm_fill_idx),
+      .sm_fill_way    (sm_fill_way),
+      .sm_done_valid  (sm_done_valid),
+      .sm_done_idx    (sm_done_idx),
+      .line_chk_line  (line_chk_line),
+      .line_chk_busy  (line_chk_busy),
+      .occ            (occ)
+  );
+
+  // KNOBS
+  bit hold_drain;  // line_chk_busy forced high, so no drain starts
+  bit hold_banks;  // no bank grants
+  bit random_env;  // probes, evictions, load misses, random grants
+  int mnt_busy_pct;
+  int gnt_pct;
+  int sm_ready_pct;
+  bit strict_sm;  // state cannot change between lookup and store miss
+
+  // LINE POOL
+  function automatic logic [LINE_W-1:0] line_addr(int i);
+    logic [TAG_W-1:0] tag;
+    logic [SET_W-1:0] set;
+    tag = TAG_W'(1 + i / POOL_SETS);
+    set = SET_W'(i % POOL_SETS);
+    return {tag, set};
+  endfunction
+
+  function automatic int line_index(logic [LINE_W-1:0] line);
+    for (int i = 0; i < LINES; i++) if (line_addr(i) == line) return i;
+    return -1;
+  endfunction
+
+  function automatic int slot_index(logic [SET_W-1:0] set, logic [2:0] way);
+    if (int'(set) >= POOL_SETS || int'(way) >= POOL_WAYS) return -1;
+    return int'(way) * POOL_SETS + int'(set);
+  endfunction
+
+  function automatic logic [2:0] home_way(int i);
+    return 3'(i / POOL_SETS);
+  endfunction
+
+  // ARRAY STAND-IN
+  logic [1:0] arr_state[LINES];
+  logic [511:0] arr_data[LINES];
+
+  // REFERENCE: committed bytes not yet freed, per thread and line, and memory in free order
+  logic [63:0] ref_mask[2][LINES];
+  logic [511:0] ref_data[2][LINES];
+  logic [511:0] ref_mem[LINES];
+
+  function automatic int ref_count(int t);
+    int n = 0;
+    for (int i = 0; i < LINES; i++) if (ref_mask[t][i] != 0) n++;
+    return n;
+  endfunction
+
+  function automatic logic [511:0] expand(logic [63:0] mask);
+    logic [511:0] r;
+    for (int b = 0; b < 64; b++) r[8*b+:8] = {8{mask[b]}};
+    return r;
+  endfunction
+
+  // STORE-MISS STAND-IN
+  typedef struct {
+    bit                   valid;
+    bit                   filled;
+    bit                   load;    // load miss holding the line, no CSB entry
+    int                   line;
+    logic [CSB_IDX_W-1:0] idx;
+    int                   timer;
+  } sm_slot_t;
+
+  sm_slot_t sm_slot[SM_SLOTS];
+
+  function automatic bit line_held(int i);
+    for (int s = 0; s < SM_SLOTS; s++) if (sm_slot[s].valid && sm_slot[s].line == i) return 1;
+    return 0;
+  endfunction
+
+  function automatic int free_slot();
+    for (int s = 0; s < SM_SLOTS; s++) if (!sm_slot[s].valid) return s;
+    return -1;
+  endfunction
+
+  // PROBE STAND-IN
+  bit          probe_active;
+  int          probe_line;
+  int          probe_timer;
+
+  // ENVIRONMENT COMBINATIONAL ANSWERS
+  logic [31:0] env_rand;
+  int          req_line;
+
+  logic [ 7:0] bg_offer;
+  bit          sm_line_free;
+
+  assign mnt_gnt = mnt_req && ((env_rand[6:0] % 7'd100) >= 7'(mnt_busy_pct));
+  assign bg_offer        = random_env ? (((env_rand[22:16] % 7'd100) >= 7'(gnt_pct)) ? env_rand[15:8] : 8'h00) : 8'hFF;
+  assign bg_gnt = (bg_req && !hold_banks) ? (bg_mask & bg_offer) : 8'h00;
+  assign line_chk_busy = hold_drain || line_held(line_index(line_chk_line));
+  assign req_line = line_index(sm_req_line);
+  assign sm_line_free = (req_line >= 0) && !line_held(req_line) && (free_slot() >= 0);
+  assign sm_req_ready    = sm_req_valid && sm_line_free && ((env_rand[29:23] % 7'd100) < 7'(sm_ready_pct));
+  assign probe_pin_valid = probe_active;
+  assign probe_pin_set = SET_W'(probe_line % POOL_SETS);
+  assign probe_pin_way = home_way(probe_line);
+
+  // STIMULUS STATE
+  bit              offer_valid      [2];
+  logic [PA_W-1:0] offer_pa         [2];
+  logic [     1:0] offer_size       [2];
+  logic [    63:0] offer_data       [2];
+  int              offer_wait;
+  int              work_lines       [2] [4];
+  bit              gen_enable       [2];
+  int              gen_pct;
+  int              fwd_pct;
+  bit              cmt_random;
+
+  logic [    15:0] exp_mask_s3;
+  logic [   127:0] exp_data_s3;
+  bit              exp_valid_s3;
+
+  int              cycle;
+  int              n_commits;
+  int              n_drains;
+  int              n_fills;
+  int              n_upgrades;
+  int              n_getm;
+  int              n_fwd_bytes;
+  int              n_commit_waits;
+  int              ntf_log          [$];
+  int              n_aborts;
+  int              n_refusals;
+  int              n_rmw_reads;
+  int              n_fwd_same_cycle;
+
+  task automatic fail(string msg);
+    $display(
+        "tb_csb: drain state %0d entry %0d, valid %h lock %h miss %h filled %h, offers %0d %0d, cmt_valid %0d",
+        dut.dr_state_q, dut.dr_idx_q, dut.ent_valid_q, dut.ent_lock_q, dut.ent_miss_q,
+        dut.ent_filled_q, offer_valid[0], offer_valid[1], cmt_valid);
+    for (int s = 0; s < SM_SLOTS; s++)
+      $display(
+          "tb_csb: slot %0d valid %0d filled %0d load %0d line %0d idx %0d timer %0d",
+          s,
+          sm_slot[s].valid,
+          sm_slot[s].filled,
+          sm_slot[s].load,
+          sm_slot[s].line,
+          sm_slot[s].idx,
+          sm_slot[s].timer
+      );
+    $fatal(1, "tb_csb: cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic void new_offer(int t);
+    int i;
+    int sz;
+    int off;
+    if ($urandom_range(99) < 70) i = work_lines[t][$urandom_range(3)];
+    else begin
+      i = $urandom_range(LINES - 1);
+      work_lines[t][$urandom_range(3)] = i;
+    end
+    sz  = $urandom_range(3);
+    off = $urandom_range(63) & ~((1 << sz) - 1);
+    offer_valid[t] = 1'b1;
+    offer_pa[t]    = {line_addr(i), 6'(off)};
+    offer_size[t]  = 2'(sz);
+    offer_data[t]  = {$urandom, $urandom};
+  endfunction
+
+  function automatic void set_offer(int t, int i, int off, int sz, logic [63:0] data);
+    offer_valid[t] = 1'b1;
+    offer_pa[t]    = {line_addr(i), 6'(off)};
+    offer_size[t]  = 2'(sz);
+    offer_data[t]  = data;
+  endfunction
+
+  // Expected forwarding result from the reference, including a commit of this same cycle.
+  function automatic void fwd_expect(int p, output logic [7:0] mask, output logic [63:0] data);
+    int           t;
+    int           i;
+    int           off;
+    int           nbytes;
+    logic [ 63:0] m;
+    logic [511:0] d;
+    t      = int'(fwd_thread_s2[p]);
+    i      = line_index(fwd_pa_s2[p*PA_W+6+:LINE_W]);
+    off    = int'(fwd_pa_s2[p*PA_W+:6]);
+    nbytes = 1 << fwd_size_s2[2*p+:2];
+    mask   = '0;
+    data   = '0;
+    if (!fwd_valid_s2[p] || i < 0) return;
+    m = ref_mask[t][i];
+    d = ref_data[t][i];
+    if (cmt_valid && cmt_ready && int'(cmt_thread) == t && cmt_pa[PA_W-1:6] == fwd_pa_s2[p*PA_W+6+:LINE_W]) begin
+      logic [ 63:0] cm;
+      logic [511:0] cd;
+      cm = ({56'h0, 8'((1 << (1 << cmt_size)) - 1)}) << cmt_pa[5:0];
+      cd = {448'h0, cmt_data} << (8 * cmt_pa[5:0]);
+      d  = (d & ~expand(cm)) | (cd & expand(cm));
+      m  = m | cm;
+    end
+    for (int k = 0; k < 8; k++) begin
+      if (k < nbytes && off + k < 64 && m[off+k]) begin
+        mask[k]      = 1'b1;
+        data[8*k+:8] = d[8*(off+k)+:8];
+      end
+    end
+  endfunction
+
+  // MAIN CLOCKED MODEL
+  logic [511:0] rdata_next;
+
+  always @(posedge clk) begin
+    logic [ 7:0] em;
+    logic [63:0] ed;
+    int          t;
+    int          i;
+    int          s;
+    bit          fill_sent;
+
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) fail("watchdog expired");
+
+    if (!rst_n) begin
+      mnt_rsp_valid <= 1'b0;
+      sm_fill_valid <= 1'b0;
+      exp_valid_s3  <= 1'b0;
+      if (cmt_ready) fail("cmt_ready high in reset");
+    end else begin
+
+      // forwarding result of the previous cycle
+      if (exp_valid_s3) begin
+        for (int p = 0; p < 2; p++) begin
+          if (fwd_mask_s3[8*p+:8] !== exp_mask_s3[8*p+:8])
+            fail(
+                $sformatf(
+                "pipe %0d forward mask %h, expected %h", p, fwd_mask_s3[8*p+:8], exp_mask_s3[8*p+:8]
+                ));
+          for (int k = 0; k < 8; k++) begin
+            if (exp_mask_s3[8*p+k] && fwd_data_s3[64*p+8*k+:8] !== exp_data_s3[64*p+8*k+:8])
+              fail($sformatf(
+                   "pipe %0d forward byte %0d %h, expected %h",
+                   p,
+                   k,
+                   fwd_data_s3[64*p+8*k+:8],
+                   exp_data_s3[64*p+8*k+:8]
+                   ));
+            if (exp_mask_s3[8*p+k]) n_fwd_bytes++;
+          end
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        fwd_expect(p, em, ed);
+        exp_mask_s3[8*p+:8]   <= em;
+        exp_data_s3[64*p+:64] <= ed;
+      end
+      exp_valid_s3 <= 1'b1;
+
+      // scenario counts, read from the design only to show what was exercised
+      if (dut.dr_state_q == 3'd2 && mnt_rsp_valid && dut.rsp_writable && !dut.rsp_take) n_aborts++;
+      if (sm_req_valid && !sm_req_ready) n_refusals++;
+      if (bg_req && !bg_write && bg_gnt != 0) n_rmw_reads++;
+      for (int p = 0; p < 2; p++)
+      if (fwd_valid_s2[p] && cmt_valid && cmt_ready && fwd_thread_s2[p] == cmt_thread &&
+            fwd_pa_s2[p*PA_W+6+:LINE_W] == cmt_pa[PA_W-1:6])
+        n_fwd_same_cycle++;
+
+      // commit acceptance rules
+      if (cmt_valid) begin
+        t = int'(cmt_thread);
+        i = line_index(cmt_pa[PA_W-1:6]);
+        if (ref_mask[t][i] == 0 && ref_count(t) >= CSB_THREAD_MAX && cmt_ready)
+          fail("commit accepted past the thread cap");
+        if (ref_mask[t][i] == 0 && ref_count(0) + ref_count(1) >= CSB_ENTRIES && cmt_ready)
+          fail("commit accepted with every entry in use");
+        if (!cmt_ready && ref_mask[t][i] == 0 && ref_count(
+                t
+            ) < CSB_THREAD_MAX && ref_count(
+                0
+            ) + ref_count(
+                1
+            ) < CSB_ENTRIES)
+          fail("commit refused with a free entry");
+        if (!cmt_ready && ref_mask[t][i] != 0) n_commit_waits++;
+      end
+
+      // occupancy against the reference
+      if (int'(occ[CSB_IDX_W:0]) != ref_count(
+              0
+          ) || int'(occ[2*CSB_IDX_W+1:CSB_IDX_W+1]) != ref_count(
+              1
+          ))
+        fail($sformatf(
+             "occupancy %0d/%0d, expected %0d/%0d",
+             occ[CSB_IDX_W:0],
+             occ[2*CSB_IDX_W+1:CSB_IDX_W+1],
+             ref_count(
+                 0
+             ),
+             ref_count(
+                 1
+             )
+             ));
+      if (thread_busy[0] != (ref_count(0) != 0) || thread_busy[1] != (ref_count(1) != 0))
+        fail("thread_busy differs from the reference");
+
+      // array writes of this cycle
+      if (stw_valid) begin
+        s = slot_index(stw_set, stw_way);
+        if (s < 0) fail("state write outside the pool");
+        if (arr_state[s] != ST_E) fail("state write on a line that is not in E");
+        if (stw_state != ST_M) fail("state write other than M");
+        arr_state[s] = stw_state;
+      end
+      rdata_next = {16{$urandom}};
+      if (bg_req) begin
+        s = slot_index(bg_set, bg_way);
+        if (s < 0) fail("bank access outside the pool");
+        for (int b = 0; b < 8; b++) begin
+          if (bg_gnt[b]) begin
+            if (bg_write) begin
+              if (arr_state[s] != ST_M) fail("bank write to a line not in M");
+              arr_data[s][64*b+:64] = bg_wdata[64*b+:64];
+            end else begin
+              rdata_next[64*b+:64] = arr_data[s][64*b+:64];
+            end
+          end
+        end
+      end
+      bg_rdata <= rdata_next;
+
+      // commit into the reference
+      if (cmt_valid && cmt_ready) begin
+        logic [63:0] cm;
+        t = int'(cmt_thread);
+        i = line_index(cmt_pa[PA_W-1:6]);
+        cm = ({56'h0, 8'((1 << (1 << cmt_size)) - 1)}) << cmt_pa[5:0];
+        ref_data[t][i] = (ref_data[t][i] & ~expand(cm)) |
+            (({448'h0, cmt_data} << (8 * cmt_pa[5:0])) & expand(cm));
+        ref_mask[t][i] = ref_mask[t][i] | cm;
+        n_commits++;
+      end
+
+      // free and notification
+      if (ntf_valid) begin
+        if (ntf_thread_mask != 2'b01 && ntf_thread_mask != 2'b10)
+          fail("notification mask not one thread");
+        t = ntf_thread_mask[0] ? 1 : 0;
+        i = line_index(ntf_line);
+        if (i < 0 || ref_mask[t][i] == 0)
+          fail("notification for a line the thread has not stored to");
+        ref_mem[i] = (ref_mem[i] & ~expand(ref_mask[t][i])) |
+            (ref_data[t][i] & expand(ref_mask[t][i]));
+        if (arr_data[i] !== ref_mem[i])
+          fail($sformatf("line %0d after thread %0d drain differs from the reference", i, t));
+        if (arr_state[i] != ST_M) fail("drained line not in M");
+        ref_mask[t][i] = '0;
+        ntf_log.push_back(t);
+        n_drains++;
+      end
+
+      // store-miss handshake
+      if (sm_req_valid && sm_req_ready) begin
+        s = free_slot();
+        i = line_index(sm_req_line);
+        if (strict_sm) begin
+          if ((arr_state[i] == ST_S) != sm_req_upgrade)
+            fail("store miss kind does not match the line state");
+          if (arr_state[i] == ST_M || arr_state[i] == ST_E) fail("store miss for a writable line");
+        end
+        if (sm_req_upgrade && sm_req_way != home_way(i)) fail("upgrade names the wrong way");
+        if (sm_req_upgrade) n_upgrades++;
+        else n_getm++;
+        sm_slot[s] = '{
+            valid: 1,
+            filled: 0,
+            load: 0,
+            line: i,
+            idx: sm_req_idx,
+            timer: $urandom_range(4, 20)
+        };
+      end
+      fill_sent = 0;
+      sm_fill_valid <= 1'b0;
+      if (sm_done_valid) begin
+        automatic bit found = 0;
+        for (s = 0; s < SM_SLOTS; s++) begin
+          if (sm_slot[s].valid && !sm_slot[s].load && sm_slot[s].filled && sm_slot[s].idx == sm_done_idx) begin
+            sm_slot[s].valid = 0;
+            found = 1;
+          end
+        end
+        if (!found) fail("sm_done without a filled store miss");
+        n_fills++;
+      end
+      for (s = 0; s < SM_SLOTS; s++) begin
+        if (sm_slot[s].valid && !sm_slot[s].filled) begin
+          if (sm_slot[s].timer > 0) sm_slot[s].timer--;
+          else if (sm_slot[s].load) begin
+            arr_state[sm_slot[s].line] = ($urandom_range(1) != 0) ? ST_E : ST_S;
+            sm_slot[s].valid = 0;
+          end else if (!fill_sent) begin
+            arr_state[sm_slot[s].line] = ST_M;
+            sm_slot[s].filled = 1;
+            fill_sent = 1;
+            sm_fill_valid <= 1'b1;
+            sm_fill_idx   <= sm_slot[s].idx;
+            sm_fill_way   <= home_way(sm_slot[s].line);
+          end
+        end
+      end
+
+      // random probes, evictions and load misses
+      if (random_env) begin
+        if (probe_active) begin
+          if (probe_timer > 0) probe_timer--;
+          else begin
+            if (arr_state[probe_line] != ST_I)
+              arr_state[probe_line] = ($urandom_range(1) != 0) ? ST_S : ST_I;
+            probe_active = 0;
+          end
+        end else if ($urandom_range(99) < 10) begin
+          i = $urandom_range(LINES - 1);
+          if (arr_state[i] != ST_I && !line_held(
+                  i
+              ) && !(pin_valid && pin_set == SET_W'(i % POOL_SETS) && pin_way == home_way(
+                  i
+              ))) begin
+            probe_active = 1;
+            probe_line   = i;
+            probe_timer  = $urandom_range(1, 6);
+          end
+        end
+        if ($urandom_range(99) < 2) begin
+          i = $urandom_range(LINES - 1);
+          if (arr_state[i] != ST_I && !line_held(
+                  i
+              ) && !(probe_active && probe_line == i) &&
+                  !(pin_valid && pin_set == SET_W'(i % POOL_SETS) && pin_way == home_way(
+                  i
+              )))
+            arr_state[i] = ST_I;
+        end
+        if ($urandom_range(99) < 2) begin
+          i = $urandom_range(LINES - 1);
+          s = free_slot();
+          if (s >= 0 && arr_state[i] == ST_I && !line_held(i))
+            sm_slot[s] = '{
+                valid: 1,
+                filled: 0,
+                load: 1,
+                line: i,
+                idx: '0,
+                timer: $urandom_range(5, 30)
+            };
+        end
+      end
+
+      // maintenance lookup answer reflects this cycle's writes
+      mnt_rsp_valid <= 1'b0;
+      if (mnt_req && mnt_gnt) begin
+        i = line_index({mnt_tag, mnt_set});
+        if (i < 0) fail("lookup outside the pool");
+        mnt_rsp_valid <= 1'b1;
+        mnt_rsp_hit   <= (arr_state[i] != ST_I);
+        mnt_rsp_way   <= home_way(i);
+        mnt_rsp_state <= arr_state[i];
+      end
+    end
+
+    env_rand <= $urandom;
+
+    // commit stimulus
+    if (cmt_valid && cmt_ready) begin
+      offer_valid[cmt_thread] = 1'b0;
+      offer_wait = 0;
+    end else if (cmt_valid) begin
+      offer_wait++;
+    end
+    if (cmt_random) begin
+      for (int tt = 0; tt < 2; tt++)
+      if (gen_enable[tt] && !offer_valid[tt] && $urandom_range(99) < gen_pct) new_offer(tt);
+    end
+    if (!(cmt_valid && !cmt_ready && offer_wait < 3)) begin
+      int pick;
+      offer_wait = 0;
+      pick = $urandom_range(1);
+      if (!offer_valid[pick]) pick = 1 - pick;
+      if (offer_valid[pick]) begin
+        cmt_valid  <= 1'b1;
+        cmt_thread <= pick[0];
+        cmt_pa     <= offer_pa[pick];
+        cmt_size   <= offer_size[pick];
+        cmt_data   <= offer_data[pick];
+      end else begin
+        cmt_valid <= 1'b0;
+      end
+    end
+
+    // forwarding stimulus
+    for (int p = 0; p < 2; p++) begin
+      int ln;
+      int sz;
+      ln = $urandom_range(99) < 60 ? work_lines[$urandom_range(1)][$urandom_range(3)] :
+          $urandom_range(LINES - 1);
+      sz = $urandom_range(3);
+      fwd_valid_s2[p]         <= ($urandom_range(99) < fwd_pct);
+      fwd_thread_s2[p]        <= 1'($urandom_range(1));
+      fwd_pa_s2[p*PA_W+:PA_W] <= {line_addr(ln), 6'($urandom_range(63) & ~((1 << sz) - 1))};
+      fwd_size_s2[2*p+:2]     <= 2'(sz);
+    end
+  end
+
+  // RESET AND RESYNC
+  task automatic apply_reset(int cycles);
+    rst_n_in <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    for (int t = 0; t < 2; t++) begin
+      offer_valid[t] = 0;
+      for (int i = 0; i < LINES; i++) ref_mask[t][i] = '0;
+    end
+    for (int i = 0; i < LINES; i++) ref_mem[i] = arr_data[i];
+    for (int s = 0; s < SM_SLOTS; s++) sm_slot[s].valid = 0;
+    probe_active = 0;
+    rst_n_in <= 1'b1;
+    wait (rst_n === 1'b1);
+  endtask
+
+  task automatic wait_empty(int limit);
+    int n = 0;
+    while (thread_busy != 2'b00 || cmt_valid || offer_valid[0] || offer_valid[1]) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) fail("store buffer did not drain");
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic offer_and_wait(int t, int i, int off, int sz, logic [63:0] data);
+    int n = 0;
+    set_offer(t, i, off, sz, data);
+    while (offer_valid[t]) begin
+      @(posedge clk);
+      n++;
+      if (n > 2000) fail("directed commit never accepted");
+    end
+  endtask
+
+  task automatic check_memory();
+    for (int i = 0; i < LINES; i++)
+      if (arr_data[i] !== ref_mem[i]) fail($sformatf("final image of line %0d differs", i));
+  endtask
+
+  task automatic set_state(int i, logic [1:0] st);
+    arr_state[i] = st;
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    cycle        = 0;
+    hold_drain   = 0;
+    hold_banks   = 0;
+    random_env   = 0;
+    mnt_busy_pct = 0;
+    gnt_pct      = 0;
+    sm_ready_pct = 100;
+    strict_sm    = 1;
+    gen_pct      = 0;
+    fwd_pct      = 60;
+    cmt_random   = 0;
+    cmt_valid    = 0;
+    fwd_valid_s2 = '0;
+    env_rand     = 0;
+    exp_valid_s3 = 0;
+    gen_enable   = '{1, 1};
+    offer_valid  = '{0, 0};
+    offer_wait   = 0;
+    process::self().srandom(32'h1e3a_5c07);
+    for (int i = 0; i < LINES; i++) begin
+      arr_data[i]  = {16{$urandom}};
+      ref_mem[i]   = arr_data[i];
+      arr_state[i] = (i % 4 == 3) ? ST_I : (i % 4 == 2) ? ST_S : (i % 4 == 1) ? ST_E : ST_M;
+    end
+    for (int t = 0; t < 2; t++) begin
+      for (int i = 0; i < LINES; i++) begin
+        ref_mask[t][i] = '0;
+        ref_data[t][i] = '0;
+      end
+      for (int w = 0; w < 4; w++) work_lines[t][w] = w * 5 + t;
+    end
+    for (int s = 0; s < SM_SLOTS; s++) sm_slot[s].valid = 0;
+    probe_active = 0;
+
+    set_offer(0, 0, 8, 3, 64'h0123_4567_89ab_cdef);
+    repeat (3) @(posedge clk);
+    rst_n_in <= 1'b1;
+    wait (rst_n === 1'b1);
+
+    // A commit in the first cycle after reset
+    @(posedge clk);
+    #1;
+    if (offer_valid[0]) fail("first commit after reset not accepted at once");
+    wait_empty(500);
+
+    // COALESCING AND OWN-THREAD FORWARDING
+    hold_drain = 1;
+    for (int k = 0; k < 8; k++) offer_and_wait(0, 0, 8 * k + (k % 3), 0, 64'(8'h10 + k));
+    for (int k = 0; k < 3; k++) offer_and_wait(0, 4, 8 * k, 3, {$urandom, $urandom});
+    offer_and_wait(1, 8, 0, 2, 64'hfeed_beef);
+    repeat (2) @(posedge clk);
+    if (occ[CSB_IDX_W:0] != 2 || occ[2*CSB_IDX_W+1:CSB_IDX_W+1] != 1)
+      fail("stores did not coalesce");
+    repeat (200) @(posedge clk);
+    if (n_fwd_bytes == 0) fail("no forwarded byte was seen");
+    hold_drain = 0;
+    wait_empty(500);
+
+    // COMMIT WAITS ON A DRAINING ENTRY
+    hold_banks = 1;
+    offer_and_wait(0, 4, 3, 0, 64'h5a);
+    repeat (6) @(posedge clk);
+    set_offer(0, 4, 5, 0, 64'ha5);
+    repeat (30) @(posedge clk);
+    if (!offer_valid[0]) fail("commit merged into a draining entry");
+    if (n_commit_waits < 10) fail("commit did not wait on the draining entry");
+    hold_banks = 0;
+    wait_empty(500);
+
+    // DRAIN FAIRNESS
+    hold_drain = 1;
+    for (int k = 0; k < 6; k++) begin
+      offer_and_wait(0, 8 * (k % 4) + (k / 4) * 4, 0, 3, {$urandom, $urandom});
+      offer_and_wait(1, 8 * (k % 4) + (k / 4) * 4 + 1, 16, 3, {$urandom, $urandom});
+    end
+    ntf_log.delete();
+    hold_drain = 0;
+    wait_empty(2000);
+    if (ntf_log.size() != 12) fail("fairness run drained the wrong number of entries");
+    for (int k = 1; k < 12; k++)
+    if (ntf_log[k] == ntf_log[k-1]) fail("drain did not alternate threads");
+
+    // THREAD CAP STALLS ONLY THAT THREAD
+    hold_drain = 1;
+    for (int k = 0; k < CSB_THREAD_MAX; k++) offer_and_wait(0, k, 0, 0, 64'(k));
+    set_offer(0, 20, 0, 0, 64'h77);
+    repeat (10) @(posedge clk);
+    for (int k = 0; k < 4; k++) begin
+      automatic int n = 0;
+      set_offer(1, 24 + k, 0, 0, 64'(k));
+      while (offer_valid[1]) begin
+        @(posedge clk);
+        if (++n > 50) fail("thread 1 blocked by thread 0 at its cap");
+      end
+    end
+    if (!offer_valid[0]) fail("thread 0 passed its cap");
+    hold_drain = 0;
+    wait_empty(2000);
+
+    // STORE MISSES BY GETM AND UPGRADE
+    set_state(2, ST_S);
+    set_state(3, ST_I);
+    offer_and_wait(0, 2, 12, 1, 64'hcafe);
+    offer_and_wait(1, 3, 40, 3, 64'h1111_2222_3333_4444);
+    offer_and_wait(1, 3, 1, 0, 64'h99);
+    wait_empty(2000);
+    if (n_upgrades == 0 || n_getm == 0) fail("store misses of both kinds not seen");
+    check_memory();
+
+    // RANDOM TRAFFIC
+    strict_sm    = 0;
+    random_env   = 1;
+    mnt_busy_pct = 20;
+    gnt_pct      = 30;
+    sm_ready_pct = 60;
+    gen_pct      = 50;
+    cmt_random   = 1;
+    repeat (60000) @(posedge clk);
+
+    // RESET IN MID-TRAFFIC
+    apply_reset(3);
+    repeat (30000) @(posedge clk);
+    cmt_random = 0;
+    wait_empty(20000);
+    random_env = 0;
+    repeat (50) @(posedge clk);
+    check_memory();
+
+    if (n_commits < 1000 || n_drains < 300 || n_fills < 10)
+      fail($sformatf(
+           "too little traffic: %0d commits, %0d drains, %0d fills", n_commits, n_drains, n_fills));
+    if (n_aborts == 0 || n_refusals == 0 || n_rmw_reads == 0 || n_fwd_same_cycle == 0)
+      fail($sformatf(
+           "scenario not reached: %0d probe aborts, %0d refusals, %0d RMW reads, %0d same-cycle forwards",
+           n_aborts,
+           n_refusals,
+           n_rmw_reads,
+           n_fwd_same_cycle
+           ));
+    $display(
+        "tb_csb: %0d probe aborts, %0d store-miss refusals, %0d RMW reads, %0d same-cycle forwards",
+        n_aborts, n_refusals, n_rmw_reads, n_fwd_same_cycle);
+    $display(
+        "tb_csb: %0d commits, %0d drains, %0d store-miss fills (%0d upgrades, %0d GetM), %0d forwarded bytes",
+        n_commits, n_drains, n_fills, n_upgrades, n_getm, n_fwd_bytes);
+    $display("PASS tb_csb");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,230 @@
+// Configuration registers, sticky status and per-thread event counters on the CSR bus.
+module lw_csr #(
+    parameter LQ_IDX_W   = 5,
+    parameter SQ_IDX_W   = 5,
+    parameter CSB_IDX_W  = 4,
+    parameter MSHR_IDX_W = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // CSR BUS
+    input  wire        csr_valid,
+    input  wire        csr_write,
+    input  wire [11:0] csr_addr,
+    input  wire [63:0] csr_wdata,
+    output wire        csr_ready,
+    output reg         csr_rvalid,
+    output reg  [63:0] csr_rdata,
+
+    // CONFIGURATION
+    output wire [7:0] way_mask_t0,
+    output wire [7:0] way_mask_t1,
+    output wire [3:0] mshr_floor,
+
+    // OCCUPANCY (thread 0 in the low field)
+    input wire [  2*(LQ_IDX_W+1)-1:0] lq_occ,
+    input wire [  2*(SQ_IDX_W+1)-1:0] sq_occ,
+    input wire [ 2*(CSB_IDX_W+1)-1:0] csb_occ,
+    input wire [2*(MSHR_IDX_W+1)-1:0] mshr_occ,
+
+    // EVENTS
+    input wire [1:0] ld_rsp_valid,
+    input wire [1:0] ld_rsp_thread,
+    input wire [3:0] ld_rsp_kind,
+    input wire [5:0] ld_rsp_cause,
+    input wire [1:0] disp_stall,
+
+    // ERRORS
+    input  wire       err_lsq,
+    input  wire [1:0] err_pipe,
+    input  wire       err_mshr,
+    input  wire       err_protocol,
+    output wire       status_error
+);
+
+  // Only the CSR map and a few encodings are used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lw_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam EVENTS = LW_CNT_NUM - LW_CNT_RPL_TLB;  // write-to-clear counters per thread
+  localparam EV_IDX_W = 4;
+  localparam CNT_BITS = 64;
+  localparam BLOCK_W = 7;  // counter block span in address bits
+  localparam SLOT_W = 5;
+  localparam [SLOT_W-1:0] EV_PER_THREAD = EVENTS;
+  localparam [EV_IDX_W-1:0] EV_MISSES = LW_CNT_MISSES - LW_CNT_RPL_TLB;
+  localparam [EV_IDX_W-1:0] EV_STALL = LW_CNT_DISP_STALL - LW_CNT_RPL_TLB;
+
+  integer                         pipe_i;
+  integer                         clear_i;
+  integer                         count_i;
+  integer                         stall_t;
+
+  // REGISTERS
+  reg     [                  7:0] way_mask_t0_q;
+  reg     [                  7:0] way_mask_t1_q;
+  reg     [                  3:0] mshr_floor_q;
+  reg     [        LW_STAT_W-1:0] status_q;
+  reg     [2*EVENTS*CNT_BITS-1:0] event_cnt_q;
+
+  assign way_mask_t0  = way_mask_t0_q;
+  assign way_mask_t1  = way_mask_t1_q;
+  assign mshr_floor   = mshr_floor_q;
+  assign status_error = |status_q;
+  assign csr_ready    = rst_n;
+
+  // ADDRESS DECODE
+  wire              bus_write;
+  wire              bus_read;
+  wire              hit_mask_t0;
+  wire              hit_mask_t1;
+  wire              hit_floor;
+  wire              hit_status;
+  wire              hit_block;
+  wire              block_thread;
+  wire [       3:0] block_index;
+  wire              hit_counter;
+  wire [       3:0] block_event;
+  wire [SLOT_W-1:0] block_slot;
+
+  assign bus_write = csr_valid && csr_ready && csr_write;
+  assign bus_read = csr_valid && csr_ready && !csr_write;
+  assign hit_mask_t0 = (csr_addr == LW_CSR_WAY_MASK_T0);
+  assign hit_mask_t1 = (csr_addr == LW_CSR_WAY_MASK_T1);
+  assign hit_floor = (csr_addr == LW_CSR_MSHR_FLOOR);
+  assign hit_status = (csr_addr == LW_CSR_STATUS);
+  assign hit_block    = (csr_addr[LW_CSR_ADDR_W-1:BLOCK_W] == LW_CSR_CNT_T0[LW_CSR_ADDR_W-1:BLOCK_W]) ||
+                        (csr_addr[LW_CSR_ADDR_W-1:BLOCK_W] == LW_CSR_CNT_T1[LW_CSR_ADDR_W-1:BLOCK_W]);
+  assign block_thread = (csr_addr[LW_CSR_ADDR_W-1:BLOCK_W] == LW_CSR_CNT_T1[LW_CSR_ADDR_W-1:BLOCK_W]);
+  assign block_index = csr_addr[6:3];
+  assign hit_counter = hit_block && (csr_addr[2:0] == 3'b000) && (block_index < LW_CNT_NUM);
+  assign block_event = block_index - LW_CNT_RPL_TLB;
+  assign block_slot = (block_thread ? EV_PER_THREAD : {SLOT_W{1'b0}}) + {1'b0, block_event};
+
+  // EVENT COUNT PER CYCLE
+  reg [         1:0] event_inc   [0:2*EVENTS-1];
+  reg [EV_IDX_W-1:0] rsp_event;
+  reg                rsp_counted;
+
+  always @* begin
+    for (clear_i = 0; clear_i < 2 * EVENTS; clear_i = clear_i + 1) begin
+      event_inc[clear_i] = 2'd0;
+    end
+    for (pipe_i = 0; pipe_i < 2; pipe_i = pipe_i + 1) begin
+      rsp_counted = 1'b0;
+      rsp_event   = {EV_IDX_W{1'b0}};
+      if (ld_rsp_valid[pipe_i] && (ld_rsp_kind[2*pipe_i+:2] == LW_RSP_REPLAY) &&
+          (ld_rsp_cause[3*pipe_i+:3] <= LW_RPL_BUSY)) begin
+        rsp_counted = 1'b1;
+        rsp_event   = {1'b0, ld_rsp_cause[3*pipe_i+:3]};
+      end else if (ld_rsp_valid[pipe_i] && (ld_rsp_kind[2*pipe_i+:2] == LW_RSP_MISS)) begin
+        rsp_counted = 1'b1;
+        rsp_event   = EV_MISSES;
+      end
+      if (rsp_counted) begin
+        event_inc[ld_rsp_thread[pipe_i]*EVENTS+rsp_event] =
+            event_inc[ld_rsp_thread[pipe_i]*EVENTS+rsp_event] + 2'd1;
+      end
+    end
+    for (stall_t = 0; stall_t < 2; stall_t = stall_t + 1) begin
+      if (disp_stall[stall_t]) begin
+        event_inc[stall_t*EVENTS+{28'd0, EV_STALL}] = 2'd1;
+      end
+    end
+  end
+
+  // CONFIGURATION AND STATUS
+  wire [LW_STAT_W-1:0] status_set;
+
+  assign status_set[LW_STAT_PROTOCOL] = err_protocol || err_mshr;
+  assign status_set[LW_STAT_CORE_IF]  = err_lsq || (|err_pipe);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      way_mask_t0_q <= LW_WAY_MASK_RESET;
+      way_mask_t1_q <= LW_WAY_MASK_RESET;
+      mshr_floor_q  <= LW_MSHR_FLOOR_RESET;
+      status_q      <= {LW_STAT_W{1'b0}};
+    end else begin
+      if (bus_write && hit_mask_t0) begin
+        way_mask_t0_q <= (csr_wdata[7:0] == 8'h00) ? LW_WAY_MASK_RESET : csr_wdata[7:0];
+      end
+      if (bus_write && hit_mask_t1) begin
+        way_mask_t1_q <= (csr_wdata[7:0] == 8'h00) ? LW_WAY_MASK_RESET : csr_wdata[7:0];
+      end
+
+      if (bus_write && hit_floor) begin
+        mshr_floor_q <= (csr_wdata > {60'd0, LW_MSHR_FLOOR_MAX}) ? LW_MSHR_FLOOR_MAX : csr_wdata[3:0];
+      end
+
+      // A new error in the cycle of a clear stays set.
+      status_q <= (bus_write && hit_status) ? ((status_q & ~csr_wdata[LW_STAT_W-1:0]) | status_set) :
+                                              (status_q | status_set);
+    end
+  end
+
+  // EVENT COUNTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_cnt_q <= {2 * EVENTS * CNT_BITS{1'b0}};
+    end else begin
+      for (count_i = 0; count_i < 2 * EVENTS; count_i = count_i + 1) begin
+        // A write clears the counter, and events of that same cycle are counted after the clear.
+        if (bus_write && hit_counter && (block_index >= LW_CNT_RPL_TLB) &&
+            (block_slot == count_i[SLOT_W-1:0])) begin
+          event_cnt_q[count_i*CNT_BITS+:CNT_BITS] <= {{(CNT_BITS - 2) {1'b0}}, event_inc[count_i]};
+        end else begin
+          event_cnt_q[count_i*CNT_BITS+:CNT_BITS] <= event_cnt_q[count_i*CNT_BITS+:CNT_BITS] +
+                                               {{(CNT_BITS - 2) {1'b0}}, event_inc[count_i]};
+        end
+      end
+    end
+  end
+
+  // READ DATA
+  reg [63:0] read_value;
+
+  always @* begin
+    read_value = 64'h0;
+    if (hit_mask_t0) begin
+      read_value = {56'h0, way_mask_t0_q};
+    end else if (hit_mask_t1) begin
+      read_value = {56'h0, way_mask_t1_q};
+    end else if (hit_floor) begin
+      read_value = {60'h0, mshr_floor_q};
+    end else if (hit_status) begin
+      read_value = {{(64 - LW_STAT_W) {1'b0}}, status_q};
+    end else if (hit_counter) begin
+      case (block_index)
+        LW_CNT_LQ_OCC:
+        read_value = {{(64 - LQ_IDX_W - 1) {1'b0}}, lq_occ[block_thread*(LQ_IDX_W+1)+:LQ_IDX_W+1]};
+        LW_CNT_SQ_OCC:
+        read_value = {{(64 - SQ_IDX_W - 1) {1'b0}}, sq_occ[block_thread*(SQ_IDX_W+1)+:SQ_IDX_W+1]};
+        LW_CNT_CSB_OCC:
+        read_value = {
+          {(64 - CSB_IDX_W - 1) {1'b0}}, csb_occ[block_thread*(CSB_IDX_W+1)+:CSB_IDX_W+1]
+        };
+        LW_CNT_MSHR_OCC:
+        read_value = {
+          {(64 - MSHR_IDX_W - 1) {1'b0}}, mshr_occ[block_thread*(MSHR_IDX_W+1)+:MSHR_IDX_W+1]
+        };
+        default: read_value = event_cnt_q[block_slot*CNT_BITS+:CNT_BITS];
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_rvalid <= 1'b0;
+      csr_rdata  <= 64'h0;
+    end else begin
+      csr_rvalid <= bus_read;
+      if (bus_read) begin
+        csr_rdata <= read_value;
+      end
+    end
+  end
+
+endmodule
