@@ -1,0 +1,91 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+TOP      := lw_top
+RTL_F    := rtl/lw.f
+BUILD    := build
+JOBS     ?= $(shell nproc)
+SEED     ?= 1
+SIM      ?= verilator
+COVERAGE ?= 0
+TESTS    ?=
+
+# SHIPPED BUILDS
+FORMAL_PARAMS := -GMSHRS=4 -GTARGETS=2 -GSQ_ENTRIES=4
+LINT_BUILDS   := default formal
+LINT_PARAMS_default :=
+LINT_PARAMS_formal  := $(FORMAL_PARAMS)
+
+# The macro has no body in the shipped list. Lint reads its simulation model as a library.
+MACRO_MODELS := dv/models/fakeram_256x64.v
+
+REQUIRED_TOOLS := verilator slang python3 g++ make
+
+.PHONY: all lint test elab model mutants check-tools clean
+LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
+LINT_SLANG     := $(addprefix lint-slang-,$(LINT_BUILDS))
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
+
+all: lint test elab
+
+# LINT
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall +1364-2005ext+v --top-module $(TOP) -Mdir $(BUILD)/lint/obj_$* \
+	  $(LINT_PARAMS_$*) rtl/lint/verilator.vlt -f $(RTL_F) $(addprefix -v ,$(MACRO_MODELS)) 2>&1 | tee $(BUILD)/lint/verilator_$*.log
+
+$(LINT_SLANG): lint-slang-%:
+	@mkdir -p $(BUILD)/lint
+	slang --top $(TOP) $(LINT_PARAMS_$*) -f rtl/lint/slang.f -f $(RTL_F) $(addprefix -v ,$(MACRO_MODELS)) 2>&1 | tee $(BUILD)/lint/slang_$*.log
+
+# SIMULATION
+# Tests start from random register values. The seed is fixed so a failure repeats.
+ifeq ($(COVERAGE),1)
+COVER_BUILD := --coverage
+COVER_RUN   := +verilator+coverage+file+{run}/coverage.dat
+endif
+
+# The C++ is built without optimization. A unit testbench then builds about three times
+# faster and still runs in seconds.
+SIM_CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+SIM_BUILD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+  $(COVER_BUILD) -j {jobs} -MAKEFLAGS "$(SIM_CXX_OPT)" -f {files} --top-module {top} -Mdir {obj}
+SIM_RUN = {obj}/V{top} +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COVER_RUN) {args}
+
+include tools/tools.mk
+
+export SIM_BUILD SIM_RUN JOBS
+
+test:
+	python3 scripts/run_tests.py --build $(BUILD)/test/$(SIM) $(if $(TESTS),--only $(TESTS))
+
+# PROTOCOL MODELS
+MODELS := $(basename $(notdir $(wildcard dv/model/*.m)))
+MODEL_TIMEOUT := 300
+
+model: $(addprefix $(BUILD)/model/,$(addsuffix .run,$(MODELS)))
+	@test -n "$(MODELS)" || { echo "error: no models in dv/model" >&2; exit 1; }
+
+$(BUILD)/model/%.run: dv/model/%.m FORCE
+	@mkdir -p $(BUILD)/model
+	rumur --output $(BUILD)/model/$*.c $<
+	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* 2>&1 | tee $(BUILD)/model/$*.log
+	@touch $@
+
+# MUTANTS
+mutants:
+	python3 scripts/mutants.py run
+
+check-tools:
+	@missing=0; for tool in $(REQUIRED_TOOLS); do \
+	  if ! command -v $$tool >/dev/null; then echo "error: $$tool is not on PATH" >&2; missing=1; fi; \
+	done; exit $$missing
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,3 @@
+--std 1364-2005
+-Wextra
+-Werror

@@ -1,0 +1,50 @@
++incdir+rtl/include
+
+// TOP
+rtl/lw_top.v
+
+// COMMON
+rtl/common/lw_rst_sync.v
+rtl/common/lw_sram_1p.v
+
+// LOAD AND STORE QUEUES
+rtl/lsq/lw_lq.v
+rtl/lsq/lw_lq_search.v
+rtl/lsq/lw_lsq.v
+rtl/lsq/lw_lsq_ctrl.v
+rtl/lsq/lw_sq.v
+rtl/lsq/lw_sq_fwd.v
+rtl/lsq/lw_st_pipe.v
+
+// LOAD PIPES
+rtl/pipe/lw_load_pipe.v
+
+// DTLB
+rtl/dtlb/lw_dtlb.v
+rtl/dtlb/lw_dtlb_port.v
+rtl/dtlb/lw_dtlb_walk.v
+
+// ARRAYS
+rtl/array/lw_array.v
+rtl/array/lw_array_tags.v
+rtl/array/lw_bank_arb.v
+
+// MSHR FILE
+rtl/mshr/lw_fill_buffer.v
+rtl/mshr/lw_mshr.v
+rtl/mshr/lw_mshr_alloc.v
+rtl/mshr/lw_mshr_entry.v
+
+// EVICTION AND WRITE-BACK
+rtl/evict/lw_evict.v
+rtl/evict/lw_evict_wbb.v
+
+// COHERENCE AGENT
+rtl/coh/lw_coh.v
+rtl/coh/lw_coh_probe.v
+
+// COMMITTED STORE BUFFER
+rtl/csb/lw_csb.v
+
+// CONFIGURATION AND COUNTERS
+rtl/csr/lw_csr.v

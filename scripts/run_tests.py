@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import signal
+import subprocess
+import sys
+import time
+
+BUILD_TIMEOUT = int(os.environ.get("BUILD_TIMEOUT", "1200"))
+RUN_TIMEOUT = int(os.environ.get("RUN_TIMEOUT", "300"))
+
+
+def shell(command, log, timeout):
+    with open(log, "w") as out:
+        out.write(f"$ {command}\n")
+        out.flush()
+        process = subprocess.Popen(command, shell=True, stdout=out, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # Kill the whole group, because the shell leaves the simulator running.
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+
+
+def expand(template, **fields):
+    for key, value in fields.items():
+        template = template.replace("{" + key + "}", str(value))
+    return template
+
+
+def build(top, files, folder, jobs):
+    folder.mkdir(parents=True, exist_ok=True)
+    if not pathlib.Path(files).is_file():
+        (folder / "build.log").write_text(f"missing file list {files}\n")
+        return "build", folder / "build.log"
+    command = expand(os.environ["SIM_BUILD"], files=files, top=top, obj=folder / "obj", jobs=jobs)
+    status = shell(command, folder / "build.log", BUILD_TIMEOUT)
+    if status == "timeout":
+        return "timeout", folder / "build.log"
+    return ("ok" if status == 0 else "build"), folder / "build.log"
+
+
+def run(name, top, files, obj, folder, args):
+    folder.mkdir(parents=True, exist_ok=True)
+    command = expand(os.environ["SIM_RUN"], files=files, top=top, obj=obj, run=folder, args=args)
+    log = folder / "run.log"
+    status = shell(command, log, RUN_TIMEOUT)
+    if status == "timeout":
+        return "timeout", log
+    passed = any(line.strip() == f"PASS {name}" for line in log.read_text(errors="replace").splitlines())
+    return ("pass" if status == 0 and passed else "fail"), log
+
+
+def unit_test(name, root, jobs):
+    files = f"dv/unit/{name}/files.f"
+    top = f"tb_{name}"
+    state, log = build(top, files, root / "unit" / name, jobs)
+    if state != "ok":
+        return state, log
+    return run(top, top, files, root / "unit" / name / "obj", root / "unit" / name, "")
+
+
+def timed(function, *args):
+    start = time.monotonic()
+    state, log = function(*args)
+    return state, log, time.monotonic() - start
+
+
+def read_list(path):
+    entries = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split(None, 1)
+            if words and not words[0].startswith("#"):
+                entries[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return entries
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--only", nargs="*")
+    parser.add_argument("--results")
+    options = parser.parse_args()
+    root = pathlib.Path(options.build)
+    root.mkdir(parents=True, exist_ok=True)
+    jobs = int(os.environ.get("JOBS") or os.cpu_count())
+
+    # DISCOVERY
+    units = [p.name for p in sorted(pathlib.Path("dv/unit").glob("*")) if (p / f"tb_{p.name}.sv").is_file()]
+    tops = read_list(pathlib.Path("dv/tests/list.txt"))
+    if options.only:
+        units = [u for u in units if f"tb_{u}" in options.only]
+        tops = {t: a for t, a in tops.items() if t in options.only}
+        unknown = set(options.only) - {f"tb_{u}" for u in units} - set(tops)
+        if unknown:
+            print(f"error: no such test: {' '.join(sorted(unknown))}")
+            return 1
+    if not units and not tops:
+        print("error: no tests found")
+        return 1
+
+    # BUILD AND RUN
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        top_build = pool.submit(timed, build, "tb_top", "dv/tb/files.f", root / "top", jobs) if tops else None
+        pending = {pool.submit(timed, unit_test, u, root, 2): f"tb_{u}" for u in units}
+        if top_build:
+            state, log, seconds = top_build.result()
+            print(f"tb_top build {state} in {seconds:.0f} s")
+            for name, args in tops.items():
+                if state == "ok":
+                    pending[pool.submit(timed, run, name, "tb_top", "dv/tb/files.f", root / "top" / "obj",
+                                        root / "top" / name, args)] = name
+                else:
+                    results[name] = (state, log, 0.0)
+        for future in concurrent.futures.as_completed(pending):
+            results[pending[future]] = future.result()
+
+    # REPORT
+    expected = read_list(pathlib.Path("dv/expected_fail.txt"))
+    passed = failed = known = 0
+    order = [f"tb_{u}" for u in units] + list(tops)
+    for name in order:
+        state, log, seconds = results[name]
+        if state == "pass":
+            passed += 1
+            note = "  unexpected pass, listed as a known issue" if name in expected else ""
+            print(f"PASS {name}  {seconds:.0f} s{note}")
+        elif name in expected:
+            known += 1
+            print(f"KNOWN {name}  {state}: {expected[name]}  [{log}]")
+        else:
+            failed += 1
+            print(f"FAIL {name}  {state}  {seconds:.0f} s  [{log}]")
+    for name in sorted(set(expected) - set(order)):
+        if not options.only:
+            print(f"note: known-issue entry {name} names no test")
+    if options.results:
+        with open(options.results, "w") as out:
+            for name in order:
+                out.write(f"{name}\t{results[name][0]}\t{results[name][1]}\n")
+    print(f"{known} known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
