@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/dtlb/lw_dtlb_port.v
+rtl/dtlb/lw_dtlb_walk.v
+rtl/dtlb/lw_dtlb.v
+dv/checkers/lw_dtlb_checker.sv
+dv/unit/dtlb/tb_dtlb.sv
