@@ -1,0 +1,251 @@
+module lw_mshr_checker #(
+    parameter MSHRS          = 16,
+    parameter FILL_BUFFERS   = 4,
+    parameter LQ_IDX_W       = 5,
+    parameter MSHR_IDX_W     = 4,
+    parameter ROB_W          = 8,
+    parameter PA_W           = 44,
+    parameter SET_W          = 6,
+    parameter TAG_W          = 32,
+    parameter LINE_W         = 38,
+    parameter GNT_WAIT_MAX   = 256,
+    parameter TARGET_AGE_MAX = 20000
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [                    1:0] req_valid_s3,
+    input logic [                    1:0] req_alloc_s3,
+    input logic [                    1:0] req_thread_s3,
+    input logic [         2*LQ_IDX_W-1:0] req_lq_idx_s3,
+    input logic [            2*ROB_W-1:0] req_rob_s3,
+    input logic [             2*PA_W-1:0] req_pa_s3,
+    input logic [                    1:0] rsp_valid_s4,
+    input logic [                    3:0] rsp_kind_s4,
+    input logic                           late_valid,
+    input logic                           late_thread,
+    input logic [              ROB_W-1:0] late_rob,
+    input logic [           LQ_IDX_W-1:0] late_lq_idx,
+    input logic                           flush_valid,
+    input logic                           flush_thread,
+    input logic [              ROB_W-1:0] flush_rob,
+    input logic [              MSHRS-1:0] mshr_valid,
+    input logic [       MSHRS*LINE_W-1:0] mshr_line,
+    input logic [       FILL_BUFFERS-1:0] fb_valid,
+    input logic [FILL_BUFFERS*LINE_W-1:0] fb_line,
+    input logic [                    3:0] mshr_floor,
+    input logic [   2*(MSHR_IDX_W+1)-1:0] occ,
+    input logic                           gnt_valid,
+    input logic                           gnt_ready,
+    input logic                           inst_valid,
+    input logic [              SET_W-1:0] inst_set,
+    input logic [              TAG_W-1:0] inst_tag,
+    input logic                           gack_valid,
+    input logic                           gack_ready,
+    input logic [               PA_W-1:0] gack_addr
+);
+
+  localparam MK_TARGET = 2'd1;
+  localparam MK_REFUSED = 2'd2;
+  localparam CNT_W = MSHR_IDX_W + 1;
+
+  function automatic logic younger_or_same(logic [ROB_W-1:0] rob, logic [ROB_W-1:0] from);
+    if (rob[ROB_W-1] == from[ROB_W-1]) return rob[ROB_W-2:0] >= from[ROB_W-2:0];
+    return rob[ROB_W-2:0] < from[ROB_W-2:0];
+  endfunction
+
+  // UNIQUE LINES
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int a = 0; a < MSHRS; a++) begin
+        for (int b = a + 1; b < MSHRS; b++) begin
+          assert (!(mshr_valid[a] && mshr_valid[b] &&
+                    mshr_line[a*LINE_W+:LINE_W] == mshr_line[b*LINE_W+:LINE_W]))
+          else $error("lw_mshr: MSHRs %0d and %0d hold one line", a, b);
+        end
+      end
+      for (int a = 0; a < FILL_BUFFERS; a++) begin
+        for (int b = a + 1; b < FILL_BUFFERS; b++) begin
+          assert (!(fb_valid[a] && fb_valid[b] &&
+                    fb_line[a*LINE_W+:LINE_W] == fb_line[b*LINE_W+:LINE_W]))
+          else $error("lw_mshr: fill buffers %0d and %0d hold one line", a, b);
+        end
+      end
+    end
+  end
+
+  // TARGETS ANSWERED ONCE OR CANCELLED
+  logic   [           1:0] s4_thread;
+  logic   [2*LQ_IDX_W-1:0] s4_lq;
+  logic   [   2*ROB_W-1:0] s4_rob;
+  logic                    s4_flush;
+  logic                    s4_flush_thread;
+  logic   [     ROB_W-1:0] s4_flush_rob;
+  bit                      open_tgt        [2][1<<LQ_IDX_W];
+  logic   [     ROB_W-1:0] open_rob        [2][1<<LQ_IDX_W];
+  longint                  open_age        [2][1<<LQ_IDX_W];
+  longint                  cycle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      s4_flush <= 1'b0;
+      foreach (open_tgt[t, i]) open_tgt[t][i] = 1'b0;
+    end else begin
+      cycle <= cycle + 1;
+      s4_thread <= req_thread_s3;
+      s4_lq <= req_lq_idx_s3;
+      s4_rob <= req_rob_s3;
+      s4_flush <= flush_valid;
+      s4_flush_thread <= flush_thread;
+      s4_flush_rob <= flush_rob;
+
+      if (late_valid) begin
+        assert (open_tgt[late_thread][late_lq_idx] && open_rob[late_thread][late_lq_idx] == late_rob)
+        else
+          $error(
+              "lw_mshr: late answer for thread %0d lq %0d with no open target",
+              late_thread,
+              late_lq_idx
+          );
+        open_tgt[late_thread][late_lq_idx] = 1'b0;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (rsp_valid_s4[p] && rsp_kind_s4[p*2+:2] == MK_TARGET &&
+            !(s4_flush && s4_flush_thread == s4_thread[p] &&
+              younger_or_same(
+                s4_rob[p*ROB_W+:ROB_W], s4_flush_rob
+            ))) begin
+          assert (!open_tgt[s4_thread[p]][s4_lq[p*LQ_IDX_W+:LQ_IDX_W]])
+          else
+            $error(
+                "lw_mshr: second target for thread %0d lq %0d",
+                s4_thread[p],
+                s4_lq[p*LQ_IDX_W+:LQ_IDX_W]
+            );
+          open_tgt[s4_thread[p]][s4_lq[p*LQ_IDX_W+:LQ_IDX_W]] = 1'b1;
+          open_rob[s4_thread[p]][s4_lq[p*LQ_IDX_W+:LQ_IDX_W]] = s4_rob[p*ROB_W+:ROB_W];
+          open_age[s4_thread[p]][s4_lq[p*LQ_IDX_W+:LQ_IDX_W]] = cycle;
+        end
+      end
+      if (flush_valid) begin
+        for (int i = 0; i < (1 << LQ_IDX_W); i++) begin
+          if (open_tgt[flush_thread][i] && younger_or_same(open_rob[flush_thread][i], flush_rob))
+            open_tgt[flush_thread][i] = 1'b0;
+        end
+      end
+      foreach (open_tgt[t, i]) begin
+        assert (!open_tgt[t][i] || cycle - open_age[t][i] < TARGET_AGE_MAX)
+        else $error("lw_mshr: target thread %0d lq %0d never answered", t, i);
+      end
+    end
+  end
+
+  // FLOOR
+  logic [CNT_W-1:0] floor_eff;
+  logic             floor_moved;
+  logic [      3:0] floor_seen;
+  logic [      1:0] floor_check;
+  always_comb begin
+    floor_eff = (mshr_floor > 4'd8) ? CNT_W'(8) : CNT_W'(mshr_floor);
+    if (floor_eff > CNT_W'(MSHRS / 2)) floor_eff = CNT_W'(MSHRS / 2);
+    for (int p = 0; p < 2; p++) begin
+      logic held_line;
+      logic [CNT_W:0] mine;
+      held_line = 1'b0;
+      for (int m = 0; m < MSHRS; m++)
+      if (mshr_valid[m] && mshr_line[m*LINE_W+:LINE_W] == req_pa_s3[p*PA_W+6+:LINE_W])
+        held_line = 1'b1;
+      for (int f = 0; f < FILL_BUFFERS; f++)
+      if (fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == req_pa_s3[p*PA_W+6+:LINE_W]) held_line = 1'b1;
+      mine = {1'b0, occ[req_thread_s3[p]*CNT_W+:CNT_W]};
+      if (p == 1 && req_valid_s3[0] && req_alloc_s3[0] && req_thread_s3[0] == req_thread_s3[1])
+        mine = mine + 1'b1;
+      floor_check[p] = rst_n && !floor_moved && req_valid_s3[p] && req_alloc_s3[p] && !held_line &&
+                       mine < {1'b0, floor_eff} &&
+                       !(p == 1 && req_pa_s3[PA_W+6+:LINE_W] == req_pa_s3[6+:LINE_W]);
+    end
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_moved <= 1'b0;
+      floor_seen  <= 4'd0;
+    end else begin
+      floor_seen <= mshr_floor;
+      if (cycle > 0 && mshr_floor != floor_seen) floor_moved <= 1'b1;
+    end
+  end
+  for (genvar p = 0; p < 2; p++) begin : g_floor
+    a_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        floor_check[p] |=> rsp_kind_s4[p*2+:2] != MK_REFUSED)
+    else $error("lw_mshr: port %0d refused below its floor", p);
+  end
+
+  // GRANT BEATS SUNK
+  int gnt_wait;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gnt_wait <= 0;
+    else gnt_wait <= (gnt_valid && !gnt_ready) ? gnt_wait + 1 : 0;
+  end
+  a_gnt_sunk :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt_wait < GNT_WAIT_MAX)
+  else $error("lw_mshr: grant beat waited %0d cycles", gnt_wait);
+
+  // GRANTACK AFTER INSTALL
+  bit installed[longint];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (gack_valid && gack_ready) begin
+        assert (installed.exists(longint'(gack_addr[PA_W-1:6])))
+        else $error("lw_mshr: GrantAck for line %h before its install", gack_addr[PA_W-1:6]);
+        installed.delete(longint'(gack_addr[PA_W-1:6]));
+      end
+      if (inst_valid) installed[longint'({inst_tag, inst_set})] = 1'b1;
+    end
+  end
+
+endmodule
+
+bind lw_mshr lw_mshr_checker #(
+    .MSHRS       (MSHRS),
+    .FILL_BUFFERS(FILL_BUFFERS),
+    .LQ_IDX_W    (LQ_IDX_W),
+    .MSHR_IDX_W  (MSHR_IDX_W),
+    .ROB_W       (ROB_W),
+    .PA_W        (PA_W),
+    .SET_W       (SET_W),
+    .TAG_W       (TAG_W),
+    .LINE_W      (LINE_W)
+) u_mshr_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_valid_s3 (req_valid_s3),
+    .req_alloc_s3 (req_alloc_s3),
+    .req_thread_s3(req_thread_s3),
+    .req_lq_idx_s3(req_lq_idx_s3),
+    .req_rob_s3   (req_rob_s3),
+    .req_pa_s3    (req_pa_s3),
+    .rsp_valid_s4 (rsp_valid_s4),
+    .rsp_kind_s4  (rsp_kind_s4),
+    .late_valid   (late_valid),
+    .late_thread  (late_thread),
+    .late_rob     (late_rob),
+    .late_lq_idx  (late_lq_idx),
+    .flush_valid  (flush_valid),
+    .flush_thread (flush_thread),
+    .flush_rob    (flush_rob),
+    .mshr_valid   (mshr_valid),
+    .mshr_line    (mshr_line),
+    .fb_valid     (fb_valid),
+    .fb_line      (fb_line),
+    .mshr_floor   (mshr_floor),
+    .occ          (occ),
+    .gnt_valid    (gnt_valid),
+    .gnt_ready    (gnt_ready),
+    .inst_valid   (inst_valid),
+    .inst_set     (inst_set),
+    .inst_tag     (inst_tag),
+    .gack_valid   (gack_valid),
+    .gack_ready   (gack_ready),
+    .gack_addr    (gack_addr)
+);

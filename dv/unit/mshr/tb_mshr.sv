@@ -1,0 +1,1502 @@
+`timescale 1ns / 1ps
+
+module tb_mshr;
+
+  parameter int MSHRS = 16;
+  parameter int TARGETS = 8;
+
+  localparam int FILL_BUFFERS = 4;
+  localparam int WBB_ENTRIES = 8;
+  localparam int LQ_IDX_W = 5;
+  localparam int SQ_IDX_W = 5;
+  localparam int CSB_IDX_W = 4;
+  localparam int MSHR_IDX_W = $clog2(MSHRS);
+  localparam int ROB_W = 8;
+  localparam int PA_W = 44;
+  localparam int SET_W = 6;
+  localparam int TAG_W = PA_W - 6 - SET_W;
+  localparam int LINE_W = PA_W - 6;
+  localparam int SRC_W = (MSHR_IDX_W > 3) ? MSHR_IDX_W : 3;
+  localparam int CNT_W = MSHR_IDX_W + 1;
+  localparam int LQ_PER_THR = 1 << LQ_IDX_W;
+  localparam int WATCHDOG = 400000;
+  localparam int DRAIN_LIMIT = 20000;
+
+  localparam logic [1:0] MK_DATA = 2'd0;
+  localparam logic [1:0] MK_TARGET = 2'd1;
+  localparam logic [1:0] MK_REFUSED = 2'd2;
+  localparam logic [1:0] MK_NODATA = 2'd3;
+  localparam logic [1:0] ST_S = 2'd1;
+  localparam logic [1:0] ST_E = 2'd2;
+  localparam logic [1:0] ST_M = 2'd3;
+  localparam logic [1:0] ACQ_GETS = 2'd0;
+  localparam logic [1:0] ACQ_GETM = 2'd1;
+  localparam logic [1:0] ACQ_UPGRADE = 2'd2;
+  localparam logic [1:0] GNT_DATA = 2'd0;
+  localparam logic [1:0] GNT_GRANT = 2'd1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic [                   1:0] req_valid_s3;
+  logic [                   1:0] req_alloc_s3;
+  logic [                   1:0] req_thread_s3;
+  logic [        2*LQ_IDX_W-1:0] req_lq_idx_s3;
+  logic [           2*ROB_W-1:0] req_rob_s3;
+  logic [            2*PA_W-1:0] req_pa_s3;
+  logic [                   3:0] req_size_s3;
+  logic [                   1:0] req_signed_s3;
+  logic [                   1:0] rsp_valid_s4;
+  logic [                   3:0] rsp_kind_s4;
+  logic [                 127:0] rsp_data_s4;
+  logic                          sm_req_valid;
+  logic                          sm_req_thread;
+  logic [         CSB_IDX_W-1:0] sm_req_idx;
+  logic [            LINE_W-1:0] sm_req_line;
+  logic                          sm_req_upgrade;
+  logic [                   2:0] sm_req_way;
+  logic                          sm_req_ready;
+  logic                          sm_fill_valid;
+  logic [         CSB_IDX_W-1:0] sm_fill_idx;
+  logic [                   2:0] sm_fill_way;
+  logic                          sm_done_valid;
+  logic [         CSB_IDX_W-1:0] sm_done_idx;
+  logic [            LINE_W-1:0] line_chk_line;
+  logic                          line_chk_busy;
+  logic                          vic_req_valid;
+  logic [        MSHR_IDX_W-1:0] vic_req_mshr;
+  logic                          vic_req_thread;
+  logic [             SET_W-1:0] vic_req_set;
+  logic                          vic_gnt;
+  logic [                   2:0] vic_way;
+  logic                          vic_settled_valid;
+  logic [        MSHR_IDX_W-1:0] vic_settled_mshr;
+  logic [             MSHRS-1:0] rsv_valid;
+  logic [       MSHRS*SET_W-1:0] rsv_set;
+  logic [           MSHRS*3-1:0] rsv_way;
+  logic [       WBB_ENTRIES-1:0] wbb_valid;
+  logic [WBB_ENTRIES*LINE_W-1:0] wbb_line;
+  logic                          acq_valid;
+  logic [                   1:0] acq_op;
+  logic [              PA_W-1:0] acq_addr;
+  logic [             SRC_W-1:0] acq_source;
+  logic                          acq_ready;
+  logic                          gnt_valid;
+  logic [                   1:0] gnt_op;
+  logic [                   1:0] gnt_param;
+  logic [             SRC_W-1:0] gnt_source;
+  logic                          gnt_beat;
+  logic [                 255:0] gnt_data;
+  logic                          gnt_ready;
+  logic                          gack_valid;
+  logic [              PA_W-1:0] gack_addr;
+  logic [             SRC_W-1:0] gack_source;
+  logic                          gack_ready;
+  logic                          inst_valid;
+  logic [             SET_W-1:0] inst_set;
+  logic [                   2:0] inst_way;
+  logic [             TAG_W-1:0] inst_tag;
+  logic [                   1:0] inst_state;
+  logic                          touch_valid;
+  logic [             SET_W-1:0] touch_set;
+  logic [                   2:0] touch_way;
+  logic                          bg_req;
+  logic                          bg_write;
+  logic                          bg_thread;
+  logic [                   7:0] bg_mask;
+  logic [             SET_W-1:0] bg_set;
+  logic [                   2:0] bg_way;
+  logic [                 511:0] bg_wdata;
+  logic [                   7:0] bg_gnt;
+  logic                          late_valid;
+  logic                          late_kind;
+  logic                          late_thread;
+  logic [             ROB_W-1:0] late_rob;
+  logic [          LQ_IDX_W-1:0] late_lq_idx;
+  logic [          SQ_IDX_W-1:0] late_sq_idx;
+  logic [                  63:0] late_data;
+  logic                          flush_valid;
+  logic                          flush_thread;
+  logic [             ROB_W-1:0] flush_rob;
+  logic [                   3:0] mshr_floor;
+  logic [           2*CNT_W-1:0] occ;
+  logic                          err;
+
+  lw_mshr #(
+      .MSHRS       (MSHRS),
+      .TARGETS     (TARGETS),
+      .FILL_BUFFERS(FILL_BUFFERS),
+      .WBB_ENTRIES (WBB_ENTRIES),
+      .LQ_IDX_W    (LQ_IDX_W),
+      .SQ_IDX_W    (SQ_IDX_W),
+      .CSB_IDX_W   (CSB_IDX_W),
+      .MSHR_IDX_W  (MSHR_IDX_W),
+      .ROB_W       (ROB_W),
+      .PA_W        (PA_W),
+      .SET_W       (SET_W),
+      .TAG_W       (TAG_W),
+      .LINE_W      (LINE_W),
+      .SRC_W       (SRC_W)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_valid_s3     (req_valid_s3),
+      .req_alloc_s3     (req_alloc_s3),
+      .req_thread_s3    (req_thread_s3),
+      .req_lq_idx_s3    (req_lq_idx_s3),
+      .req_rob_s3       (req_rob_s3),
+      .req_pa_s3        (req_pa_s3),
+      .req_size_s3      (req_size_s3),
+      .req_signed_s3    (req_signed_s3),
+      .rsp_valid_s4     (rsp_valid_s4),
+      .rsp_kind_s4      (rsp_kind_s4),
+      .rsp_data_s4      (rsp_data_s4),
+      .sm_req_valid     (sm_req_valid),
+      .sm_req_thread    (sm_req_thread),
+      .sm_req_idx       (sm_req_idx),
+      .sm_req_line      (sm_req_line),
+      .sm_req_upgrade   (sm_req_upgrade),
+      .sm_req_way       (sm_req_way),
+      .sm_req_ready     (sm_req_ready),
+      .sm_fill_valid    (sm_fill_valid),
+      .sm_fill_idx      (sm_fill_idx),
+      .sm_fill_way      (sm_fill_way),
+      .sm_done_valid    (sm_done_valid),
+      .sm_done_idx      (sm_done_idx),
+      .line_chk_line    (line_chk_line),
+      .line_chk_busy    (line_chk_busy),
+      .vic_req_valid    (vic_req_valid),
+      .vic_req_mshr     (vic_req_mshr),
+      .vic_req_thread   (vic_req_thread),
+      .vic_req_set      (vic_req_set),
+      .vic_gnt          (vic_gnt),
+      .vic_way          (vic_way),
+      .vic_settled_valid(vic_settled_valid),
+      .vic_settled_mshr (vic_settled_mshr),
+      .rsv_valid        (rsv_valid),
+      .rsv_set          (rsv_set),
+      .rsv_way          (rsv_way),
+      .wbb_valid        (wbb_valid),
+      .wbb_line         (wbb_line),
+      .acq_valid        (acq_valid),
+      .acq_op           (acq_op),
+      .acq_addr         (acq_addr),
+      .acq_source       (acq_source),
+      .acq_ready        (acq_ready),
+      .gnt_valid        (gnt_valid),
+      .gnt_op           (gnt_op),
+      .gnt_param        (gnt_param),
+      .gnt_source       (gnt_source),
+      .gnt_beat         (gnt_beat),
+      .gnt_data         (gnt_data),
+      .gnt_ready        (gnt_ready),
+      .gack_valid       (gack_valid),
+      .gack_addr        (gack_addr),
+      .gack_source      (gack_source),
+      .gack_ready       (gack_ready),
+      .inst_valid       (inst_valid),
+      .inst_set         (inst_set),
+      .inst_way         (inst_way),
+      .inst_tag         (inst_tag),
+      .inst_state       (inst_state),
+      .touch_valid      (touch_valid),
+      .touch_set        (touch_set),
+      .touch_way        (touch_way),
+      .bg_req           (bg_req),
+      .bg_write         (bg_write),
+      .bg_thread        (bg_thread),
+      .bg_mask          (bg_mask),
+      .bg_set           (bg_set),
+      .bg_way           (bg_way),
+      .bg_wdata         (bg_wdata),
+      .bg_gnt           (bg_gnt),
+      .late_valid       (late_valid),
+      .late_kind        (late_kind),
+      .late_thread      (late_thread),
+      .late_rob         (late_rob),
+      .late_lq_idx      (late_lq_idx),
+      .late_sq_idx      (late_sq_idx),
+      .late_data        (late_data),
+      .flush_valid      (flush_valid),
+      .flush_thread     (flush_thread),
+      .flush_rob        (flush_rob),
+      .mshr_floor       (mshr_floor),
+      .occ              (occ),
+      .err              (err)
+  );
+
+  longint             cycle;
+  longint             chk_line;
+  bit                 dflush;
+  bit                 dflush_thread;
+  logic   [ROB_W-1:0] dflush_rob;
+  bit                 bad_grant;
+
+  // MEMORY IMAGE
+  function automatic logic [7:0] mem_byte(longint unsigned addr);
+    longint unsigned x;
+    x = addr ^ (addr >> 13) ^ 64'h5bd1e995;
+    x = x * 64'h2545F4914F6CDD1D;
+    return x[47:40];
+  endfunction
+
+  function automatic logic [511:0] line_image(longint unsigned line);
+    logic [511:0] d;
+    for (int b = 0; b < 64; b++) d[b*8+:8] = mem_byte((line << 6) + longint'(b));
+    return d;
+  endfunction
+
+  function automatic logic [63:0] load_value(longint unsigned pa, int size, bit sign);
+    logic [63:0] v;
+    int n;
+    n = 1 << size;
+    v = '0;
+    for (int b = 0; b < n; b++) v[b*8+:8] = mem_byte(pa + longint'(b));
+    if (sign && v[n*8-1]) for (int b = n * 8; b < 64; b++) v[b] = 1'b1;
+    return v;
+  endfunction
+
+  function automatic bit rob_flushed(logic [ROB_W-1:0] rob, logic [ROB_W-1:0] from);
+    if (rob[ROB_W-1] == from[ROB_W-1]) return rob[ROB_W-2:0] >= from[ROB_W-2:0];
+    return rob[ROB_W-2:0] < from[ROB_W-2:0];
+  endfunction
+
+  function automatic void fail(string msg);
+    $fatal(1, "tb_mshr: cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // REFERENCE MODEL STATE
+  typedef struct {
+    int         phase;          // 1 MSHR, 2 fill buffer
+    bit         thr;
+    bit [1:0]   present;
+    bit         nodata;
+    int         live[2];
+    longint     inst_cyc;
+    longint     gack_cyc;
+    bit         store;
+    bit         store_done;
+    bit         filled;
+    bit         keep_in_array;  // Upgrade of a line still in S, loads hit the array
+    bit         probed;
+    longint     first_pa;
+    logic [1:0] op;
+    int         way;
+    int         src;
+    logic [1:0] gstate;
+  } hold_t;
+
+  typedef struct {
+    bit               live;
+    longint           line;
+    longint           pa;
+    int               size;
+    bit               sign;
+    logic [ROB_W-1:0] rob;
+    longint           born;
+  } tgt_t;
+
+  hold_t              holder      [longint];
+  tgt_t               tgts        [    2]   [LQ_PER_THR];
+  bit                 lq_busy     [    2]   [LQ_PER_THR];
+  int                 held        [    2];
+  int                 refused_age [    2];
+  logic   [ROB_W-1:0] rob_next    [    2];
+
+  // ARRAY, EVICTION AND WBB MODEL
+  bit                 arr_valid   [   64]   [         8];
+  longint             arr_line    [   64]   [         8];
+  logic   [      1:0] arr_state   [   64]   [         8];
+  bit                 way_pending [   64]   [         8];
+  bit                 way_pin     [   64]   [         8];
+  bit     [      7:0] bank_written[   64]   [         8];
+  logic   [    511:0] bank_data   [   64]   [         8];
+  int                 vic_of_set  [MSHRS];
+  int                 vic_of_way  [MSHRS];
+  bit                 settled     [MSHRS];
+  bit                 vic_chosen  [MSHRS];
+  typedef struct {
+    int     mshr;
+    longint due;
+  } settle_t;
+  settle_t settle_q [          $];
+  longint  wbb_until[WBB_ENTRIES];
+  longint  wbb_l    [WBB_ENTRIES];
+
+  // L2 MODEL
+  typedef struct {
+    int         src;
+    longint     addr;
+    logic [1:0] op;
+    longint     due;
+  } acq_t;
+  acq_t   l2_q     [    $];
+  bit     line_out [longint];
+  longint src_line [MSHRS];
+  bit     l2_busy;
+  acq_t   l2_cur;
+  int     l2_beat;
+  bit     l2_probed[longint];
+
+  // CSB MODEL
+  typedef struct {
+    bit     busy;
+    longint line;
+    bit     upgrade;
+    int     way;
+    bit     filled;
+    longint done_at;
+    bit     thr;
+  } csb_t;
+  csb_t   csb                                                   [16];
+  longint inst_line_way                                         [longint];
+
+  // KNOBS
+  int     l2_lat = 12;
+  int     l2_gap_pct = 0;
+  bit     l2_hold = 0;
+  int     acq_rdy_pct = 100;
+  int     vic_pct = 100;
+  int     settle_max = 1;
+  int     bg_pct = 100;
+  int     gack_pct = 100;
+  int     load_pct = 0;
+  int     thread_mode = 2;  // 0 or 1 for one thread, 2 for both
+  int     hot_pct = 50;
+  int     alloc_pct = 95;
+  int     flush_pct = 0;
+  int     sm_pct = 0;
+  int     wbb_pct = 0;
+  bit     expect_err = 0;
+  bit     err_seen = 0;
+  int     gnt_stall_cycles = 0;
+  int     l2_beat_gap = 0;
+  int     l2_hold_beat = 0;
+  bit     vic_rand = 1'b0;
+  bit     count_beats = 1'b0;
+  longint beats_seen = 0;
+  longint fresh_line = 64'h100;
+  longint sm_fresh_line = 64'h4000_0000;
+  longint hot_lines                                             [ $];
+
+  // DIRECTED REQUESTS
+  typedef struct {
+    bit     thr;
+    longint pa;
+    int     size;
+    bit     sign;
+    bit     alloc;
+  } dreq_t;
+  dreq_t dq     [2] [$];
+  dreq_t sq_pend[$];
+  typedef struct {
+    longint line;
+    bit     upgrade;
+    bit     probe;
+    bit     thr;
+  } dsm_t;
+  dsm_t dsm_q[$];
+
+  // COVERAGE OF THE NAMED CASES
+  int cov_same_cycle, cov_last_beat, cov_inst_cycle, cov_hit_fill, cov_not_arrived, cov_window;
+  int cov_flush, cov_floor_only, cov_cap, cov_fair, cov_slot_full, cov_upgrade, cov_probed;
+  int cov_getm, cov_wbb_wait, cov_first_beat;
+
+  // POLICY REFERENCE
+  function automatic int floor_now();
+    int f;
+    f = (mshr_floor > 8) ? 8 : int'(mshr_floor);
+    if (f > MSHRS / 2) f = MSHRS / 2;
+    return f;
+  endfunction
+
+  function automatic bit policy_ok(bit t, output bit by_floor_only, output bit fair_blocked);
+    int mine, other, free, fl, cap, need;
+    bit shared;
+    mine = held[t];
+    other = held[!t];
+    free = MSHRS - mine - other;
+    fl = floor_now();
+    cap = MSHRS - fl;
+    need = (fl > other) ? fl - other : 0;
+    shared = mine < cap && free > need;
+    fair_blocked = shared && refused_age[!t] > 0 && mine >= MSHRS / 2;
+    shared = shared && !fair_blocked;
+    by_floor_only = (mine < fl) && !shared;
+    return free > 0 && (mine < fl || shared);
+  endfunction
+
+  // REQUEST EVALUATION
+  logic   [1:0] exp_valid;
+  logic   [1:0] exp_kind       [2];
+  longint       exp_pa         [2];
+  int           exp_size       [2];
+  bit           exp_thr        [2];
+  int           exp_lq         [2];
+  bit           refused_now    [2];
+  longint       last_beat_line;
+  longint       inst_line_now;
+
+  function automatic bit beats_cover(bit [1:0] present, longint pa, int size);
+    int lo, hi;
+    lo = int'(pa[5:0]) / 32;
+    hi = (int'(pa[5:0]) + (1 << size) - 1) / 32;
+    return present[lo] && present[hi];
+  endfunction
+
+  task automatic evaluate(int p);
+    longint pa, line;
+    bit t;
+    int lq, size;
+    logic [1:0] kind;
+    bit fl_only, fair;
+    pa = longint'(req_pa_s3[p*PA_W+:PA_W]);
+    line = pa >> 6;
+    t = req_thread_s3[p];
+    lq = int'(req_lq_idx_s3[p*LQ_IDX_W+:LQ_IDX_W]);
+    size = int'(req_size_s3[p*2+:2]);
+    if (holder.exists(line)) begin
+      if (holder[line].phase == 2 && !holder[line].nodata && beats_cover(
+              holder[line].present, pa, size
+          )) begin
+        kind = MK_DATA;
+        if (holder[line].inst_cyc >= 0) cov_window++;
+        else cov_hit_fill++;
+      end else if (!req_alloc_s3[p]) kind = MK_NODATA;
+      else if (holder[line].nodata) kind = MK_REFUSED;
+      else if (holder[line].live[t] >= TARGETS - 1 || holder[line].live[0] + holder[line].live[1] >= TARGETS) begin
+        kind = MK_REFUSED;
+        cov_slot_full++;
+      end else begin
+        kind = MK_TARGET;
+        if (p == 1 && req_valid_s3[0] && req_pa_s3[6+:LINE_W] == req_pa_s3[PA_W+6+:LINE_W])
+          cov_same_cycle++;
+        if (line == last_beat_line) cov_last_beat++;
+        if (holder[line].phase == 2) cov_not_arrived++;
+      end
+    end else if (!req_alloc_s3[p]) begin
+      kind = MK_NODATA;
+    end else if (policy_ok(t, fl_only, fair)) begin
+      kind = MK_TARGET;
+      if (held[t] < floor_now() && held[!t] >= MSHRS - floor_now()) cov_floor_only++;
+      holder[line] = '{
+          phase: 1,
+          thr: t,
+          present: 2'b00,
+          nodata: 0,
+          live: '{0, 0},
+          inst_cyc: -1,
+          gack_cyc: -1,
+          store: 0,
+          store_done: 0,
+          filled: 0,
+          keep_in_array: 0,
+          probed: 0,
+          first_pa: pa,
+          op: ACQ_GETS,
+          way: -1,
+          src: -1,
+          gstate: 2'd0
+      };
+      held[t]++;
+    end else begin
+      kind = MK_REFUSED;
+      refused_now[t] = 1'b1;
+      if (fair) cov_fair++;
+      else cov_cap++;
+    end
+    if (line == inst_line_now && (kind == MK_DATA || kind == MK_TARGET)) cov_inst_cycle++;
+    exp_kind[p] = kind;
+    exp_pa[p]   = pa;
+    exp_size[p] = size;
+    exp_thr[p]  = t;
+    exp_lq[p]   = lq;
+    if (kind == MK_TARGET) begin
+      if (rob_flushed(req_rob_s3[p*ROB_W+:ROB_W], rob_next[t]))
+        rob_next[t] = req_rob_s3[p*ROB_W+:ROB_W] + 1;
+      holder[line].live[t]++;
+      tgts[t][lq] = '{
+          live: 1,
+          line: line,
+          pa: pa,
+          size: size,
+          sign: req_signed_s3[p],
+          rob: req_rob_s3[p*ROB_W+:ROB_W],
+          born: cycle
+      };
+    end else begin
+      lq_busy[t][lq] = 1'b0;
+    end
+  endtask
+
+  task automatic drop_target(bit t, int lq);
+    tgts[t][lq].live = 1'b0;
+    lq_busy[t][lq]   = 1'b0;
+    if (holder.exists(tgts[t][lq].line)) holder[tgts[t][lq].line].live[t]--;
+  endtask
+
+  // CHECKS ON DUT OUTPUTS
+  task automatic check_rsp();
+    for (int p = 0; p < 2; p++) begin
+      if (rsp_valid_s4[p] !== exp_valid[p]) fail($sformatf("port %0d answer valid mismatch", p));
+      if (exp_valid[p]) begin
+        if (rsp_kind_s4[p*2+:2] !== exp_kind[p])
+          fail($sformatf(
+               "port %0d kind %0d, reference %0d for pa %h thread %0d",
+               p,
+               rsp_kind_s4[p*2+:2],
+               exp_kind[p],
+               exp_pa[p],
+               exp_thr[p]
+               ));
+        if (exp_kind[p] == MK_DATA) begin
+          for (int b = 0; b < (1 << exp_size[p]); b++) begin
+            if (rsp_data_s4[p*64+b*8+:8] !== mem_byte(exp_pa[p] + longint'(b)))
+              fail($sformatf("port %0d data byte %0d wrong for pa %h", p, b, exp_pa[p]));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic check_late();
+    tgt_t g;
+    if (!late_valid) return;
+    if (late_kind !== 1'b0) fail("late kind is not load");
+    if (!tgts[late_thread][late_lq_idx].live)
+      fail($sformatf("late answer for thread %0d lq %0d not open", late_thread, late_lq_idx));
+    g = tgts[late_thread][late_lq_idx];
+    if (late_rob !== g.rob) fail("late answer rob mismatch");
+    if (late_data !== load_value(g.pa, g.size, g.sign))
+      fail($sformatf(
+           "late data %h, reference %h for pa %h size %0d",
+           late_data,
+           load_value(
+               g.pa, g.size, g.sign
+           ),
+           g.pa,
+           g.size
+           ));
+    if (!holder.exists(g.line) || !beats_cover(holder[g.line].present, g.pa, g.size))
+      fail("late answer before its beat");
+    drop_target(late_thread, late_lq_idx);
+  endtask
+
+  function automatic bit rsv_has(int set, int way);
+    for (int m = 0; m < MSHRS; m++)
+    if (rsv_valid[m] && int'(rsv_set[m*SET_W+:SET_W]) == set && int'(rsv_way[m*3+:3]) == way)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // EVICT STAND-IN, CHOICE IN THE REQUEST CYCLE
+  logic       vic_allow;
+  logic [2:0] vic_rot;
+  always_comb begin
+    automatic bit found = 1'b0;
+    automatic int w = 0;
+    vic_gnt = 1'b0;
+    vic_way = 3'd0;
+    if (vic_req_valid && vic_allow) begin
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int k = 0; k < 8; k++) begin
+          w = (int'(vic_rot) + k) % 8;
+          if (!found && !rsv_has(
+                  int'(vic_req_set), w
+              ) && !way_pin[vic_req_set][w] && (pass == 1 || !arr_valid[vic_req_set][w])) begin
+            found   = 1'b1;
+            vic_way = w[2:0];
+          end
+        end
+      end
+      vic_gnt = found;
+    end
+  end
+
+  logic [7:0] bg_rand;
+  assign bg_gnt = bg_req ? (bg_mask & bg_rand) : 8'd0;
+
+  // L2 AND CYCLE BOOKKEEPING
+  task automatic on_acquire();
+    longint line;
+    int s;
+    line = longint'(acq_addr) >> 6;
+    s = int'(acq_source);
+    if (s >= MSHRS) fail("acquire source out of range");
+    if (line_out.exists(line)) fail($sformatf("second acquire for line %h", line));
+    if (!holder.exists(line) || holder[line].phase != 1)
+      fail($sformatf("acquire for line %h with no MSHR in the reference", line));
+    if (acq_op !== holder[line].op)
+      fail($sformatf("acquire op %0d, reference %0d", acq_op, holder[line].op));
+    if (longint'(acq_addr) != holder[line].first_pa)
+      fail($sformatf("acquire address %h, first target %h", acq_addr, holder[line].first_pa));
+    if (acq_op != ACQ_UPGRADE) begin
+      if (!settled[s]) fail("acquire before the victim settled");
+      holder[line].way = vic_of_way[s];
+      if (vic_of_set[s] != int'(line[SET_W-1:0])) fail("victim chosen in another set");
+    end
+    for (int w = 0; w < WBB_ENTRIES; w++)
+      if (wbb_valid[w] && longint'(wbb_line[w*LINE_W+:LINE_W]) == line)
+        fail("acquire while the WBB holds the line");
+    settled[s] = 1'b0;
+    holder[line].src = s;
+    line_out[line] = 1'b1;
+    src_line[s] = line;
+    l2_q.push_back('{src: s, addr: longint'(acq_addr), op: acq_op, due: cycle + l2_lat});
+  endtask
+
+  task automatic on_grant();
+    longint line;
+    int s;
+    s = int'(gnt_source);
+    line = src_line[s];
+    if (!holder.exists(line)) fail("grant for a line the reference does not hold");
+    if (gnt_op == GNT_GRANT) begin
+      holder[line].phase  = 2;
+      holder[line].nodata = 1'b1;
+      holder[line].gstate = ST_M;
+      held[holder[line].thr]--;
+      cov_upgrade++;
+    end else begin
+      if (count_beats) beats_seen++;
+      if (holder[line].phase == 1) begin
+        holder[line].phase  = 2;
+        holder[line].gstate = gnt_param;
+        cov_first_beat++;
+      end else begin
+        held[holder[line].thr]--;
+        last_beat_line = line;
+      end
+      holder[line].present[gnt_beat] = 1'b1;
+    end
+  endtask
+
+  task automatic on_install();
+    longint line;
+    int set, way;
+    line = longint'({inst_tag, inst_set});
+    set  = int'(inst_set);
+    way  = int'(inst_way);
+    if (!holder.exists(line) || holder[line].phase != 2)
+      fail($sformatf("install of line %h with no fill", line));
+    if (holder[line].inst_cyc >= 0) fail("second install of a line");
+    if (way != holder[line].way)
+      fail($sformatf("install into way %0d, reserved way %0d", way, holder[line].way));
+    if (inst_state !== holder[line].gstate) fail("install state differs from the grant");
+    if (!holder[line].nodata) begin
+      if (holder[line].present != 2'b11) fail("install before both beats");
+      if (bank_written[set][way] != 8'hFF) fail("install before every bank was written");
+      if (bank_data[set][way] !== line_image(line)) fail("bank data differs from the memory image");
+    end
+    holder[line].inst_cyc = cycle;
+    inst_line_now = line;
+    arr_valid[set][way] = 1'b1;
+    arr_line[set][way] = line;
+    arr_state[set][way] = inst_state;
+    way_pending[set][way] = 1'b0;
+    inst_line_way[line] = way;
+  endtask
+
+  task automatic on_gack();
+    longint line;
+    line = longint'(gack_addr) >> 6;
+    if (gack_addr[5:0] != 0) fail("GrantAck address is not line aligned");
+    if (!line_out.exists(line)) fail("GrantAck with no acquire outstanding");
+    if (!holder.exists(line) || holder[line].inst_cyc < 0) fail("GrantAck before install");
+    if (holder[line].live[0] + holder[line].live[1] != 0)
+      fail($sformatf(
+           "GrantAck for line %h with targets open (%0d/%0d, store %0d, inst %0d)",
+           line,
+           holder[line].live[0],
+           holder[line].live[1],
+           holder[line].store,
+           holder[line].inst_cyc
+           ));
+    if (holder[line].store && !holder[line].store_done)
+      fail("GrantAck before the store target is done");
+    if (int'(gack_source) != holder[line].src) fail("GrantAck source differs from the acquire");
+    holder[line].gack_cyc = cycle;
+    line_out.delete(line);
+  endtask
+
+  // THE CYCLE
+  logic [1:0] touch_exp;
+  logic [SET_W-1:0] touch_exp_set;
+  logic [2:0] touch_exp_way;
+  bit l2_inject[2];
+  longint inject_line;
+
+  function automatic bit missable(longint line, longint at);
+    int set;
+    set = int'(line[SET_W-1:0]);
+    if (holder.exists(line)) begin
+      if (holder[line].keep_in_array) return 1'b0;
+      if (holder[line].inst_cyc >= 0 && at > holder[line].inst_cyc + 2) return 1'b0;
+      if (holder[line].gack_cyc >= 0) return 1'b0;
+      return 1'b1;
+    end
+    for (int w = 0; w < 8; w++) if (arr_valid[set][w] && arr_line[set][w] == line) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic longint pick_line(bit hot);
+    if (hot && hot_lines.size() > 0) return hot_lines[$urandom_range(hot_lines.size()-1)];
+    fresh_line = fresh_line + 1 + longint'($urandom_range(3)) * 64;
+    return fresh_line;
+  endfunction
+
+  function automatic longint oldest_gap(bit t);
+    int gap;
+    gap = 0;
+    for (int i = 0; i < LQ_PER_THR; i++) begin
+      if (tgts[t][i].live) begin
+        automatic int d = int'(rob_next[t] - tgts[t][i].rob) & 8'hFF;
+        if (d > gap) gap = d;
+      end
+    end
+    return gap;
+  endfunction
+
+  bit p0_sent;
+  bit p0_thr;
+
+  task automatic drive_request(int p, bit t, longint pa, int size, bit sign, bit alloc,
+                               output bit sent);
+    int lq;
+    sent = 1'b0;
+    if (oldest_gap(t) > 90) return;
+    lq = -1;
+    for (int i = 0; i < LQ_PER_THR; i++) if (lq < 0 && !lq_busy[t][i]) lq = i;
+    if (lq < 0) return;
+    lq_busy[t][lq] = 1'b1;
+    req_valid_s3[p] <= 1'b1;
+    req_alloc_s3[p] <= alloc;
+    req_thread_s3[p] <= t;
+    req_lq_idx_s3[p*LQ_IDX_W+:LQ_IDX_W] <= lq[LQ_IDX_W-1:0];
+    req_rob_s3[p*ROB_W+:ROB_W] <= (p == 1 && p0_sent && p0_thr == t) ? rob_next[t] + 1 : rob_next[t];
+    if (p == 0) begin
+      p0_sent = 1'b1;
+      p0_thr  = t;
+    end
+    req_pa_s3[p*PA_W+:PA_W] <= pa[PA_W-1:0];
+    req_size_s3[p*2+:2] <= size[1:0];
+    req_signed_s3[p] <= sign;
+    sent = 1'b1;
+  endtask
+
+  task automatic random_request(int p);
+    bit t, sent;
+    longint line, pa;
+    int size, off;
+    t = (thread_mode == 2) ? 1'($urandom_range(1)) : 1'(thread_mode);
+    line = pick_line($urandom_range(99) < hot_pct);
+    if (!missable(line, cycle + 1)) return;
+    size = $urandom_range(3);
+    off  = $urandom_range(64 - (1 << size));
+    pa   = (line << 6) | longint'(off);
+    drive_request(p, t, pa, size, 1'($urandom_range(1)), $urandom_range(99) < alloc_pct, sent);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (cycle > WATCHDOG) fail("watchdog");
+      last_beat_line = -1;
+      inst_line_now  = -1;
+
+      // answers of the last cycle
+      check_rsp();
+      if (occ[0+:CNT_W] != held[0] || occ[CNT_W+:CNT_W] != held[1])
+        fail($sformatf(
+             "occupancy %0d/%0d, reference %0d/%0d",
+             occ[0+:CNT_W],
+             occ[CNT_W+:CNT_W],
+             held[0],
+             held[1]
+             ));
+      if (holder.exists(chk_line) && holder[chk_line].gack_cyc < 0 && !line_chk_busy)
+        fail("line check missed a held line");
+      if (!holder.exists(chk_line) && line_chk_busy)
+        fail("line check reports a line no MSHR holds");
+      check_late();
+      if (err && !expect_err) fail("err pulsed");
+      if (err) err_seen = 1'b1;
+
+      // grant beats of this cycle land after the request decision
+      if (gnt_valid && gnt_ready && gnt_op == GNT_DATA && holder.exists(
+              src_line[int'(gnt_source)]
+          ) && holder[src_line[int'(gnt_source)]].phase == 2)
+        last_beat_line = src_line[int'(gnt_source)];
+      if (inst_valid) inst_line_now = longint'({inst_tag, inst_set});
+
+      // requests of this cycle
+      refused_now = '{0, 0};
+      for (int p = 0; p < 2; p++) begin
+        exp_valid[p] = req_valid_s3[p];
+        if (req_valid_s3[p]) evaluate(p);
+      end
+
+      // flush
+      if (flush_valid) begin
+        for (int i = 0; i < LQ_PER_THR; i++) begin
+          if (tgts[flush_thread][i].live && rob_flushed(tgts[flush_thread][i].rob, flush_rob)) begin
+            drop_target(flush_thread, i);
+            cov_flush++;
+          end
+        end
+      end
+
+      // store misses
+      if (sm_req_valid) begin
+        automatic bit fo, fb;
+        automatic bit ok = policy_ok(sm_req_thread, fo, fb);
+        automatic bit busy = holder.exists(longint'(sm_req_line));
+        if (sm_req_ready) begin
+          automatic longint l = longint'(sm_req_line);
+          if (busy || !ok)
+            fail($sformatf(
+                 "store miss for line %h accepted against the rules (busy %0d ok %0d held %0d/%0d upgrade %0d)",
+                 l,
+                 busy,
+                 ok,
+                 held[0],
+                 held[1],
+                 sm_req_upgrade
+                 ));
+          holder[l] = '{
+              phase: 1,
+              thr: sm_req_thread,
+              present: 2'b00,
+              nodata: 0,
+              live: '{0, 0},
+              inst_cyc: -1,
+              gack_cyc: -1,
+              store: 1,
+              store_done: 0,
+              filled: 0,
+              keep_in_array: sm_req_upgrade && !l2_probed.exists(l),
+              probed: l2_probed.exists(l),
+              first_pa: l << 6,
+              op: sm_req_upgrade ? ACQ_UPGRADE : ACQ_GETM,
+              way: sm_req_upgrade ? int'(sm_req_way) : -1,
+              src: -1,
+              gstate: 2'd0
+          };
+          held[sm_req_thread]++;
+          csb[sm_req_idx].busy = 1'b1;
+          csb[sm_req_idx].line = l;
+          csb[sm_req_idx].upgrade = sm_req_upgrade;
+          csb[sm_req_idx].way = int'(sm_req_way);
+          csb[sm_req_idx].filled = 1'b0;
+          csb[sm_req_idx].done_at = -1;
+          way_pin[l[SET_W-1:0]][sm_req_way] = 1'b0;
+          if (l2_probed.exists(l)) begin
+            arr_valid[l[SET_W-1:0]][sm_req_way] = 1'b0;
+            bank_written[l[SET_W-1:0]][sm_req_way] = 8'd0;
+            hot_lines.push_back(l);
+          end
+          if (sm_req_upgrade) way_pending[l[SET_W-1:0]][sm_req_way] = 1'b1;
+          else begin
+            cov_getm++;
+            hot_lines.push_back(l);
+          end
+          if (sm_req_upgrade && l2_probed.exists(l)) cov_probed++;
+        end else if (!busy && !ok) begin
+          refused_now[sm_req_thread] = 1'b1;
+        end else if (!busy && !sm_req_upgrade) begin
+          fail("GetM store miss refused with an MSHR available");
+        end
+      end
+
+      // fair-share window
+      for (int t = 0; t < 2; t++) begin
+        if (refused_now[t]) refused_age[t] = 64;
+        else if (refused_age[t] > 0) refused_age[t]--;
+      end
+
+      // victims
+      if (vic_req_valid && vic_gnt) begin
+        automatic int s = int'(vic_req_set);
+        automatic int w = int'(vic_way);
+        automatic int m = int'(vic_req_mshr);
+        if (way_pending[s][w])
+          fail($sformatf("victim way %0d of set %0d is still waiting for its install", w, s));
+        if (vic_chosen[m]) fail("second victim for one MSHR");
+        way_pending[s][w] = 1'b1;
+        bank_written[s][w] = 8'd0;
+        vic_of_set[m] = s;
+        vic_of_way[m] = w;
+        vic_chosen[m] = 1'b1;
+        if (arr_valid[s][w] && holder.exists(
+                arr_line[s][w]
+            ) && holder[arr_line[s][w]].store && !holder[arr_line[s][w]].store_done)
+          fail($sformatf("victim line %h still has a store target to write", arr_line[s][w]));
+        if (arr_valid[s][w]) begin
+          if ($urandom_range(99) < wbb_pct) begin
+            for (int e = 0; e < WBB_ENTRIES; e++) begin
+              if (wbb_until[e] < cycle && arr_valid[s][w]) begin
+                wbb_until[e] = cycle + $urandom_range(60, 10);
+                wbb_l[e] = arr_line[s][w];
+                hot_lines.push_back(arr_line[s][w]);
+                arr_valid[s][w] = 1'b0;
+              end
+            end
+          end
+          arr_valid[s][w] = 1'b0;
+        end
+        settle_q.push_back('{mshr: m, due: cycle + $urandom_range(settle_max, 1)});
+      end
+      if (vic_settled_valid) begin
+        settled[vic_settled_mshr] = 1'b1;
+        vic_chosen[vic_settled_mshr] = 1'b0;
+      end
+
+      // acquire, grant, install, bank writes
+      if (acq_valid && acq_ready) on_acquire();
+      if (gnt_valid && gnt_ready && !expect_err) on_grant();
+      if (gnt_valid && !gnt_ready) gnt_stall_cycles++;
+      if (bg_req) begin
+        for (int b = 0; b < 8; b++) begin
+          if (bg_gnt[b]) begin
+            if (!bg_write) fail("refill bank request is not a write");
+            bank_written[bg_set][bg_way][b] = 1'b1;
+            bank_data[bg_set][bg_way][b*64+:64] = bg_wdata[b*64+:64];
+          end
+        end
+      end
+      if (touch_exp[0]) begin
+        if (!touch_valid || touch_set != touch_exp_set || touch_way != touch_exp_way)
+          fail("PLRU touch missing after install");
+      end else if (touch_valid) fail("PLRU touch without an install");
+      touch_exp[0]  = inst_valid;
+      touch_exp_set = inst_set;
+      touch_exp_way = inst_way;
+      if (inst_valid) on_install();
+
+      // store targets
+      if (sm_fill_valid) begin
+        automatic longint l = csb[sm_fill_idx].line;
+        if (!csb[sm_fill_idx].busy || csb[sm_fill_idx].filled)
+          fail("store fill for an idle CSB entry");
+        if (!holder.exists(l) || holder[l].inst_cyc < 0) fail("store fill before install");
+        if (holder[l].live[0] + holder[l].live[1] != 0)
+          fail("store fill while load targets are open");
+        if (int'(sm_fill_way) != holder[l].way) fail("store fill into the wrong way");
+        csb[sm_fill_idx].filled  = 1'b1;
+        csb[sm_fill_idx].done_at = cycle + $urandom_range(40, 1);
+      end
+      if (gack_valid && gack_ready) on_gack();
+
+      // retire holders once the fill buffer has surely gone
+      begin
+        automatic longint gone[$];
+        foreach (holder[l])
+        if (holder[l].gack_cyc >= 0 && cycle > holder[l].gack_cyc + 3 && cycle > holder[l].inst_cyc + 3)
+          gone.push_back(l);
+        foreach (gone[i]) holder.delete(gone[i]);
+      end
+
+      for (int i = hot_lines.size() - 1; i >= 0; i--) begin
+        if (!holder.exists(hot_lines[i]) && $urandom_range(99) < 5) hot_lines.delete(i);
+      end
+
+      // targets must not starve
+      for (int t = 0; t < 2; t++)
+      for (int i = 0; i < LQ_PER_THR; i++)
+      if (tgts[t][i].live && cycle - tgts[t][i].born > 5000) fail("target never answered");
+
+      drive_next();
+    end
+  end
+
+  // NEXT-CYCLE STIMULUS
+
+  task automatic drive_next();
+    bit sent;
+    p0_sent = 1'b0;
+    req_valid_s3 <= 2'b00;
+    flush_valid <= 1'b0;
+    vic_settled_valid <= 1'b0;
+    sm_done_valid <= 1'b0;
+
+    // L2 grant channel
+    if (gnt_valid && gnt_ready) begin
+      l2_beat++;
+      if (l2_beat == 1) l2_hold_beat = l2_beat_gap;
+      if (gnt_op == GNT_GRANT || l2_beat == 2) l2_busy = 1'b0;
+    end
+    if (!(gnt_valid && !gnt_ready)) begin
+      gnt_valid <= 1'b0;
+      if (!l2_busy && !l2_hold && l2_q.size() > 0 && l2_q[0].due <= cycle + 1 && $urandom_range(
+              99
+          ) >= l2_gap_pct) begin
+        l2_cur  = l2_q.pop_front();
+        l2_busy = 1'b1;
+        l2_beat = 0;
+      end
+      if (l2_busy && l2_beat == 1 && l2_hold_beat > 0) l2_hold_beat--;
+      else if (l2_busy && (l2_beat == 0 || $urandom_range(99) >= l2_gap_pct)) begin
+        automatic longint line = l2_cur.addr >> 6;
+        automatic bit crit = l2_cur.addr[5];
+        automatic bit beat = (l2_beat == 0) ? crit : !crit;
+        automatic logic [511:0] img = line_image(line);
+        gnt_valid  <= 1'b1;
+        gnt_source <= l2_cur.src[SRC_W-1:0];
+        gnt_beat   <= beat;
+        gnt_data   <= img[beat*256+:256];
+        if (l2_cur.op == ACQ_UPGRADE && !l2_probed.exists(line)) begin
+          gnt_op <= GNT_GRANT;
+          gnt_param <= ST_M;
+        end else begin
+          gnt_op <= GNT_DATA;
+          gnt_param <= (l2_cur.op == ACQ_GETS) ? (($urandom_range(1) == 1) ? ST_E : ST_S) : ST_M;
+        end
+        if (l2_beat == 1 && inject_line == -2 && l2_cur.op == ACQ_GETS) begin
+          l2_inject   = '{1, 1};
+          inject_line = line;
+        end
+      end
+    end
+
+    if (bad_grant) begin
+      gnt_valid <= 1'b1;
+      gnt_op <= GNT_DATA;
+      gnt_source <= SRC_W'(MSHRS - 1);
+      bad_grant = 1'b0;
+    end
+
+    // line check
+    chk_line = (hot_lines.size() > 0 && $urandom_range(1) == 1) ?
+        hot_lines[$urandom_range(hot_lines.size()-1)] : fresh_line;
+    line_chk_line <= chk_line[LINE_W-1:0];
+
+    // loads
+    for (int p = 0; p < 2; p++) begin
+      if (dq[p].size() > 0) begin
+        if (missable(dq[p][0].pa >> 6, cycle + 1)) begin
+          drive_request(p, dq[p][0].thr, dq[p][0].pa, dq[p][0].size, dq[p][0].sign, dq[p][0].alloc,
+                        sent);
+          if (sent) void'(dq[p].pop_front());
+        end else void'(dq[p].pop_front());
+      end else if (l2_inject[p]) begin
+        automatic int sz = 3;
+        automatic longint pa = (inject_line << 6) | longint'($urandom_range(3) * 8);
+        if (missable(inject_line, cycle + 1)) drive_request(p, 1'(p), pa, sz, 1'b0, 1'b1, sent);
+      end else if ($urandom_range(99) < load_pct) begin
+        random_request(p);
+      end
+    end
+    l2_inject = '{0, 0};
+
+    // flush
+    if (dflush) begin
+      flush_valid <= 1'b1;
+      flush_thread <= dflush_thread;
+      flush_rob <= dflush_rob;
+      rob_next[dflush_thread] = dflush_rob;
+      dflush = 1'b0;
+    end else if ($urandom_range(999) < flush_pct) begin
+      automatic bit t = 1'($urandom_range(1));
+      automatic logic [ROB_W-1:0] r = rob_next[t] - ROB_W'($urandom_range(12));
+      flush_valid <= 1'b1;
+      flush_thread <= t;
+      flush_rob <= r;
+      rob_next[t] = r;
+    end
+
+    // settle
+    for (int i = 0; i < settle_q.size(); i++) begin
+      if (settle_q[i].due <= cycle + 1) begin
+        vic_settled_valid <= 1'b1;
+        vic_settled_mshr  <= settle_q[i].mshr[MSHR_IDX_W-1:0];
+        settle_q.delete(i);
+        break;
+      end
+    end
+
+    // CSB stand-in
+    if (!(sm_req_valid && !sm_req_ready)) begin
+      sm_req_valid <= 1'b0;
+      if (dsm_q.size() > 0 || ($urandom_range(999) < sm_pct)) begin
+        automatic dsm_t d;
+        automatic int   idx = -1;
+        automatic bit   ok = 1'b1;
+        for (int i = 0; i < 16; i++) if (idx < 0 && !csb[i].busy) idx = i;
+        if (dsm_q.size() > 0) d = dsm_q[0];
+        else begin
+          d.upgrade = $urandom_range(1);
+          d.probe = $urandom_range(1);
+          d.thr = $urandom_range(1);
+          d.line = 0;
+        end
+        if (idx >= 0) begin
+          automatic int way = 0;
+          if (d.upgrade) begin
+            ok = 1'b0;
+            if (d.line == 0) begin
+              for (int s = 0; s < 64 && !ok; s++)
+              for (int w = 0; w < 8 && !ok; w++)
+              if (arr_valid[s][w] && arr_state[s][w] == ST_S && !way_pending[s][w] && !holder.exists(
+                      arr_line[s][w]
+                  )) begin
+                d.line = arr_line[s][w];
+                way = w;
+                ok = 1'b1;
+              end
+            end else begin
+              for (int w = 0; w < 8; w++)
+              if (arr_valid[d.line[SET_W-1:0]][w] && arr_line[d.line[SET_W-1:0]][w] == d.line) begin
+                way = w;
+                ok  = !holder.exists(d.line);
+              end
+            end
+          end else if (d.line == 0) begin
+            sm_fresh_line = sm_fresh_line + 64 + 1;
+            d.line = sm_fresh_line;
+          end
+          if (ok) begin
+            if (dsm_q.size() > 0) void'(dsm_q.pop_front());
+            sm_req_valid <= 1'b1;
+            sm_req_thread <= d.thr;
+            sm_req_idx <= idx[CSB_IDX_W-1:0];
+            sm_req_line <= d.line[LINE_W-1:0];
+            sm_req_upgrade <= d.upgrade;
+            sm_req_way <= way[2:0];
+            csb[idx].thr = d.thr;
+            if (d.upgrade) begin
+              way_pin[d.line[SET_W-1:0]][way] = 1'b1;
+              if (d.probe) l2_probed[d.line] = 1'b1;
+            end
+          end else if (dsm_q.size() > 0) begin
+            $display("tb_mshr: directed store miss for line %h dropped", d.line);
+            void'(dsm_q.pop_front());
+          end
+        end
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (csb[i].busy && csb[i].filled && csb[i].done_at >= 0 && csb[i].done_at <= cycle + 1) begin
+        sm_done_valid <= 1'b1;
+        sm_done_idx   <= i[CSB_IDX_W-1:0];
+        csb[i].busy = 1'b0;
+        if (holder.exists(csb[i].line)) holder[csb[i].line].store_done = 1'b1;
+        break;
+      end
+    end
+
+    // WBB stand-in
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      wbb_valid[e] <= wbb_until[e] > cycle + 1;
+      wbb_line[e*LINE_W+:LINE_W] <= wbb_l[e][LINE_W-1:0];
+    end
+
+    // handshake randomness
+    acq_ready <= $urandom_range(99) < acq_rdy_pct;
+    vic_allow <= $urandom_range(99) < vic_pct;
+    vic_rot <= vic_rand ? 3'($urandom_range(7)) : 3'd0;
+    bg_rand <= ($urandom_range(99) < bg_pct) ? 8'hFF : 8'($urandom);
+    gack_ready <= $urandom_range(99) < gack_pct;
+
+  endtask
+
+  // PHASES
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain(string name);
+    automatic int n = 0;
+    load_pct = 0;
+    sm_pct = 0;
+    flush_pct = 0;
+    wait_cycles(3);
+    while (holder.size() > 0 || req_valid_s3 != 2'b00 || exp_valid != 2'b00 || dq[0].size() > 0 || dq[1].size() > 0 || dsm_q.size() > 0 || sm_req_valid) begin
+      @(posedge clk);
+      n++;
+      if (n > DRAIN_LIMIT) begin
+        foreach (holder[l])
+        $display(
+            "tb_mshr: open line %h phase %0d inst %0d gack %0d live %0d/%0d",
+            l,
+            holder[l].phase,
+            holder[l].inst_cyc,
+            holder[l].gack_cyc,
+            holder[l].live[0],
+            holder[l].live[1]
+        );
+        fail($sformatf("%s did not drain", name));
+      end
+    end
+    wait_cycles(8);
+    $display("tb_mshr: %s done at cycle %0d", name, cycle);
+  endtask
+
+  task automatic push_load(int p, bit t, longint pa, int size, bit sign);
+    dq[p].push_back('{thr: t, pa: pa, size: size, sign: sign, alloc: 1'b1});
+  endtask
+
+  task automatic reset_knobs();
+    l2_lat = 12;
+    l2_gap_pct = 0;
+    l2_hold = 0;
+    acq_rdy_pct = 100;
+    vic_pct = 100;
+    settle_max = 1;
+    bg_pct = 100;
+    gack_pct = 100;
+    load_pct = 0;
+    thread_mode = 2;
+    hot_pct = 50;
+    alloc_pct = 95;
+    flush_pct = 0;
+    sm_pct = 0;
+    wbb_pct = 0;
+    vic_rand = 1'b0;
+  endtask
+
+  initial begin
+    longint l;
+    int base_cov;
+    int open_count;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 20261;
+    void'($urandom(seed));
+    $display("tb_mshr: seed %0d", seed);
+    req_valid_s3 = '0;
+    req_alloc_s3 = '0;
+    req_thread_s3 = '0;
+    req_lq_idx_s3 = '0;
+    req_rob_s3 = '0;
+    req_pa_s3 = '0;
+    req_size_s3 = '0;
+    req_signed_s3 = '0;
+    sm_req_valid = 1'b0;
+    sm_req_thread = 1'b0;
+    sm_req_idx = '0;
+    sm_req_line = '0;
+    sm_req_upgrade = 1'b0;
+    sm_req_way = '0;
+    sm_done_valid = 1'b0;
+    sm_done_idx = '0;
+    line_chk_line = '0;
+    vic_settled_valid = 1'b0;
+    vic_settled_mshr = '0;
+    wbb_valid = '0;
+    wbb_line = '0;
+    acq_ready = 1'b1;
+    gnt_valid = 1'b0;
+    gnt_op = '0;
+    gnt_param = '0;
+    gnt_source = '0;
+    gnt_beat = 1'b0;
+    gnt_data = '0;
+    gack_ready = 1'b1;
+    flush_valid = 1'b0;
+    flush_thread = 1'b0;
+    flush_rob = '0;
+    // At 4 MSHRs a floor of 2 leaves a cap of 2, where the fair-share limit can never act.
+    mshr_floor = (MSHRS >= 16) ? 4'd4 : 4'd1;
+    vic_allow = 1'b1;
+    vic_rot = 3'd0;
+    bg_rand = 8'hFF;
+    exp_valid = 2'b00;
+    touch_exp = 2'b00;
+    held = '{0, 0};
+    refused_age = '{0, 0};
+    rob_next = '{8'd0, 8'd0};
+    inject_line = -1;
+    l2_busy = 1'b0;
+    dflush = 1'b0;
+    bad_grant = 1'b0;
+    chk_line = 0;
+    for (int e = 0; e < WBB_ENTRIES; e++) begin
+      wbb_until[e] = -1;
+      wbb_l[e] = 0;
+    end
+    for (int i = 0; i < 16; i++)
+    csb[i] = '{busy: 0, line: 0, upgrade: 0, way: 0, filled: 0, done_at: -1, thr: 0};
+    for (int t = 0; t < 2; t++)
+    for (int i = 0; i < LQ_PER_THR; i++) begin
+      tgts[t][i].live = 1'b0;
+      lq_busy[t][i]   = 1'b0;
+    end
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_cycles(4);
+
+    // single miss, then two same-cycle misses to one line
+    push_load(0, 0, 64'h1234_5678, 3, 1'b1);
+    wait_cycles(1);
+    push_load(0, 0, 64'h2000_0010, 2, 1'b1);
+    push_load(1, 1, 64'h2000_0031, 0, 1'b1);
+    drain("basic misses");
+    if (cov_same_cycle == 0) fail("same-cycle merge not reached");
+
+    // hit under fill, a beat not yet arrived, merges on the last beat and the install cycle
+    l2_lat = 20;
+    l2_beat_gap = 6;
+    l = 64'h3000_0000 >> 6;
+    push_load(0, 0, (l << 6) | 64'd8, 3, 1'b0);
+    wait_cycles(2);
+    while (!(holder.exists(l) && holder[l].phase == 2)) wait_cycles(1);
+    for (int c = 0; c < 200; c++) begin
+      if (holder.exists(l) && holder[l].inst_cyc >= 0 && cycle > holder[l].inst_cyc + 3) break;
+      push_load(c % 2, 1'(c % 2), (l << 6) | longint'(((c * 7) % 8) * 8), 3, 1'(c % 3 == 0));
+      wait_cycles(1);
+    end
+    l2_beat_gap = 0;
+    drain("hit under fill");
+    if (cov_hit_fill == 0 || cov_not_arrived == 0 || cov_window == 0)
+      fail($sformatf(
+           "hit-under-fill cases not reached (%0d %0d %0d)",
+           cov_hit_fill,
+           cov_not_arrived,
+           cov_window
+           ));
+    if (cov_inst_cycle == 0) fail("merge in the install cycle not reached");
+
+    // merge in the cycle of the final beat, injected by the L2
+    l2_gap_pct = 0;
+    for (int r = 0; r < 6; r++) begin
+      inject_line = -2;
+      l = (64'h3100_0000 >> 6) + r * 3;
+      push_load(0, 0, (l << 6) | 64'd40, 3, 1'b0);
+      wait_cycles(40);
+    end
+    drain("last-beat merge");
+    if (cov_last_beat == 0) fail("merge in the final-beat cycle not reached");
+    inject_line = -1;
+
+    // flush cancels targets while the fill completes
+    l2_lat = 30;
+    for (int i = 0; i < 6; i++) push_load(i % 2, 1'b1, 64'h5000_0000 + i * 64 * 5, 3, 1'b0);
+    wait_cycles(8);
+    base_cov   = cov_flush;
+    open_count = 0;
+    for (int i = 0; i < LQ_PER_THR; i++) if (tgts[1][i].live) open_count++;
+    dflush_thread = 1'b1;
+    dflush_rob = rob_next[1] - 8'd6;
+    dflush = 1'b1;
+    drain("flush during fill");
+    if (open_count == 0 || cov_flush - base_cov < open_count)
+      fail("flush did not cancel the outstanding targets");
+
+    // WBB holds the acquire
+    reset_knobs();
+    wbb_until[0] = cycle + 60;
+    wbb_l[0] = 64'h6000_0000 >> 6;
+    push_load(0, 0, 64'h6000_0008, 3, 1'b0);
+    wait_cycles(30);
+    if (line_out.exists(64'h6000_0000 >> 6)) fail("acquire sent while the WBB held the line");
+    cov_wbb_wait++;
+    drain("WBB wait");
+
+    // store misses: GetM with merged loads, Upgrade granted, Upgrade probed
+    dsm_q.push_back('{line: 64'h7000_0000 >> 6, upgrade: 0, probe: 0, thr: 0});
+    wait_cycles(3);
+    push_load(1, 1, 64'h7000_0010, 3, 1'b0);
+    push_load(0, 0, 64'h7000_0028, 1, 1'b1);
+    drain("GetM store miss");
+    push_load(0, 1, 64'h7100_0000, 3, 1'b0);
+    drain("line for Upgrade");
+    dsm_q.push_back('{line: 64'h7100_0000 >> 6, upgrade: 1, probe: 0, thr: 1});
+    drain("Upgrade store miss");
+    push_load(0, 0, 64'h7200_0000, 3, 1'b0);
+    drain("line for probed Upgrade");
+    l2_lat = 20;
+    dsm_q.push_back('{line: 64'h7200_0000 >> 6, upgrade: 1, probe: 1, thr: 0});
+    wait_cycles(4);
+    push_load(0, 0, 64'h7200_0030, 3, 1'b1);
+    push_load(1, 1, 64'h7200_0008, 2, 1'b1);
+    drain("probed Upgrade");
+    if (cov_getm == 0 || cov_upgrade == 0 || cov_probed == 0)
+      fail($sformatf("store-miss cases not reached (%0d %0d %0d)", cov_getm, cov_upgrade, cov_probed
+           ));
+
+    // floor, cap and fair share with the L2 stalled
+    reset_knobs();
+    l2_hold = 1'b1;
+    thread_mode = 1;
+    hot_pct = 0;
+    alloc_pct = 100;
+    load_pct = 100;
+    wait_cycles(40);
+    thread_mode = 0;
+    wait_cycles(40);
+    thread_mode = 2;
+    l2_hold = 1'b0;
+    wait_cycles(300);
+    load_pct = 0;
+    drain("quota");
+    if (cov_cap == 0 || cov_fair == 0 || cov_floor_only == 0)
+      fail("floor, cap or fair-share case not reached");
+
+    // random traffic, the last two runs starve GrantAck so grant beats back up
+    for (int run = 0; run < 6; run++) begin
+      reset_knobs();
+      l2_lat = 8 + (run % 3) * 10;
+      l2_gap_pct = 20;
+      acq_rdy_pct = 70;
+      vic_pct = 70;
+      settle_max = 6;
+      bg_pct = (run == 3) ? 10 : 60;
+      gack_pct = (run >= 4) ? 5 : 70;
+      load_pct = 60;
+      flush_pct = 8;
+      sm_pct = 30;
+      wbb_pct = 30;
+      vic_rand = 1'b1;
+      hot_pct = 60;
+      alloc_pct = 90;
+      wait_cycles(4000);
+      drain($sformatf("random run %0d", run));
+    end
+    if (gnt_stall_cycles == 0) fail("grant back-pressure not reached");
+
+    // refill bandwidth, one thread at its cap against a 24-cycle L2
+    if (MSHRS == 16) begin
+      reset_knobs();
+      l2_lat = 24;
+      thread_mode = 0;
+      hot_pct = 0;
+      alloc_pct = 100;
+      load_pct = 100;
+      wait_cycles(300);
+      beats_seen  = 0;
+      count_beats = 1'b1;
+      wait_cycles(2000);
+      count_beats = 1'b0;
+      $display("tb_mshr: refill %0.2f bytes/cycle with %0d MSHRs of one thread, L2 latency %0d",
+               real'(beats_seen * 32) / 2000.0, MSHRS - floor_now(), l2_lat);
+      if (beats_seen * 32 < 24 * 2000) fail("refill below 24 bytes/cycle");
+      drain("refill");
+    end else begin
+      $display("tb_mshr: refill measurement needs the 16-MSHR build, not run at %0d MSHRs", MSHRS);
+    end
+
+    // grant for a source with no acquire must raise err
+    expect_err = 1'b1;
+    err_seen   = 1'b0;
+    bad_grant  = 1'b1;
+    wait_cycles(4);
+    if (!err_seen) fail("err did not pulse for a grant with no acquire");
+    expect_err = 1'b0;
+    wait_cycles(2);
+
+    $display(
+        "tb_mshr: cases same-cycle %0d last-beat %0d install-cycle %0d hit-under-fill %0d not-arrived %0d window %0d",
+        cov_same_cycle, cov_last_beat, cov_inst_cycle, cov_hit_fill, cov_not_arrived, cov_window);
+    $display(
+        "tb_mshr: cases flush %0d floor %0d cap %0d fair %0d slot-full %0d GetM %0d Upgrade %0d probed %0d",
+        cov_flush, cov_floor_only, cov_cap, cov_fair, cov_slot_full, cov_getm, cov_upgrade,
+        cov_probed);
+    $display("PASS tb_mshr");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,376 @@
+// MSHR file front end: S3 search, allocation policy and the registered S4 answer.
+module lw_mshr_alloc #(
+    parameter MSHRS        = 16,
+    parameter TARGETS      = 8,
+    parameter FILL_BUFFERS = 4,
+    parameter LQ_IDX_W     = 5,
+    parameter ROB_W        = 8,
+    parameter PA_W         = 44,
+    parameter LINE_W       = 38,
+    parameter MSHR_IDX_W   = 4,
+    parameter FB_IDX_W     = 2,
+    parameter TGT_IDX_W    = 3,
+    parameter TGT_W        = 23
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // LOAD PIPE REQUESTS
+    input  wire [           1:0] req_valid_s3,
+    input  wire [           1:0] req_alloc_s3,
+    input  wire [           1:0] req_thread_s3,
+    input  wire [2*LQ_IDX_W-1:0] req_lq_idx_s3,
+    input  wire [   2*ROB_W-1:0] req_rob_s3,
+    input  wire [    2*PA_W-1:0] req_pa_s3,
+    input  wire [           3:0] req_size_s3,
+    input  wire [           1:0] req_signed_s3,
+    output reg  [           1:0] rsp_valid_s4,
+    output reg  [           3:0] rsp_kind_s4,
+    output reg  [         127:0] rsp_data_s4,
+
+    // STORE MISS REQUEST
+    input  wire              sm_req_valid,
+    input  wire              sm_req_thread,
+    input  wire [LINE_W-1:0] sm_req_line,
+    input  wire              sm_req_upgrade,
+    output reg               sm_req_ready,
+
+    // POLICY INPUTS
+    input wire [                 3:0] mshr_floor,
+    input wire [2*(MSHR_IDX_W+1)-1:0] held,
+
+    // MSHR VIEW
+    input wire [        MSHRS-1:0] mshr_free,
+    input wire [        MSHRS-1:0] mshr_open,
+    input wire [        MSHRS-1:0] mshr_busy,
+    input wire [ MSHRS*LINE_W-1:0] mshr_line,
+    input wire [MSHRS*TARGETS-1:0] mshr_tlive,
+    input wire [MSHRS*TARGETS-1:0] mshr_tthr,
+    input wire [        MSHRS-1:0] slot_hold,
+
+    // FILL BUFFER VIEW
+    input wire [        FILL_BUFFERS-1:0] fb_valid,
+    input wire [ FILL_BUFFERS*LINE_W-1:0] fb_line,
+    input wire [      2*FILL_BUFFERS-1:0] fb_present,
+    input wire [        FILL_BUFFERS-1:0] fb_nodata,
+    input wire [    FILL_BUFFERS*512-1:0] fb_data,
+    input wire [FILL_BUFFERS*TARGETS-1:0] fb_tlive,
+    input wire [FILL_BUFFERS*TARGETS-1:0] fb_tthr,
+
+    // TARGET WRITES
+    output reg [             1:0] tw_valid,
+    output reg [             1:0] tw_fb,
+    output reg [2*MSHR_IDX_W-1:0] tw_midx,
+    output reg [  2*FB_IDX_W-1:0] tw_fidx,
+    output reg [ 2*TGT_IDX_W-1:0] tw_slot,
+    output reg [     2*TGT_W-1:0] tw_data,
+
+    // NEW MSHRS
+    output reg [             1:0] al_valid,
+    output reg [2*MSHR_IDX_W-1:0] al_idx,
+    output reg [             1:0] al_thread,
+    output reg [      2*PA_W-1:0] al_pa,
+    output reg                    sm_al_valid,
+    output reg [  MSHR_IDX_W-1:0] sm_al_idx
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
+  `include "lw_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CNT_W = MSHR_IDX_W + 1;
+  localparam TCNT_W = TGT_IDX_W + 1;
+  localparam [31:0] HALF_I = MSHRS / 2;
+  localparam [31:0] ALL_I = MSHRS;
+  localparam [31:0] THREAD_SLOTS_I = TARGETS - 1;
+  localparam [CNT_W-1:0] HALF = HALF_I[CNT_W-1:0];
+  localparam [CNT_W-1:0] ALL = ALL_I[CNT_W-1:0];
+  localparam [TCNT_W-1:0] THREAD_SLOTS = THREAD_SLOTS_I[TCNT_W-1:0];
+  localparam [6:0] FAIR_WINDOW = 7'd64;
+
+  // POLICY
+  function can_take;
+    input [CNT_W-1:0] mine;
+    input [CNT_W-1:0] other;
+    input [CNT_W-1:0] free_cnt;
+    input [CNT_W-1:0] floor_v;
+    input blocked;
+    reg [CNT_W-1:0] need;
+    reg [CNT_W-1:0] cap;
+    begin
+      need = (floor_v > other) ? floor_v - other : {CNT_W{1'b0}};
+      cap = ALL - floor_v;
+      can_take = (free_cnt != 0) &&
+                 ((mine < floor_v) ||
+                  ((mine < cap) && (free_cnt > need) && !(blocked && (mine >= HALF))));
+    end
+  endfunction
+
+  function [MSHR_IDX_W:0] first_set;  // top bit flags none found
+    input [MSHRS-1:0] vec;
+    integer i;
+    begin
+      first_set = {1'b1, {MSHR_IDX_W{1'b0}}};
+      for (i = MSHRS - 1; i >= 0; i = i - 1) begin
+        if (vec[i]) first_set = {1'b0, i[MSHR_IDX_W-1:0]};
+      end
+    end
+  endfunction
+
+  function [63:0] line_bytes;
+    input [511:0] data;
+    input [5:0] off;
+    /* verilator lint_off UNUSEDSIGNAL */  // only the low word of the shift is used
+    reg [511:0] shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      shifted = data >> {off, 3'b000};
+      line_bytes = shifted[63:0];
+    end
+  endfunction
+
+  // FLOOR CLAMP
+  reg [CNT_W-1:0] floor_eff;
+  reg [CNT_W+3:0] floor_wide;
+  always @* begin
+    floor_wide = {{CNT_W{1'b0}}, (mshr_floor > LW_MSHR_FLOOR_MAX) ? LW_MSHR_FLOOR_MAX : mshr_floor};
+    if (floor_wide > {4'd0, HALF}) floor_wide = {4'd0, HALF};
+    floor_eff = floor_wide[CNT_W-1:0];
+  end
+
+  // FAIR-SHARE WINDOW
+  reg  [6:0] refused_age_t0;
+  reg  [6:0] refused_age_t1;
+  reg  [1:0] sm_refused;
+  reg  [1:0] pol_refused;
+  wire [1:0] refused_now = pol_refused | sm_refused;
+  wire [1:0] refused_recent = {refused_age_t1 != 7'd0, refused_age_t0 != 7'd0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_age_t0 <= 7'd0;
+      refused_age_t1 <= 7'd0;
+    end else begin
+      if (refused_now[0]) refused_age_t0 <= FAIR_WINDOW;
+      else if (refused_age_t0 != 7'd0) refused_age_t0 <= refused_age_t0 - 7'd1;
+      if (refused_now[1]) refused_age_t1 <= FAIR_WINDOW;
+      else if (refused_age_t1 != 7'd0) refused_age_t1 <= refused_age_t1 - 7'd1;
+    end
+  end
+
+  // REQUEST DECISION
+  reg     [     CNT_W-1:0] held_now   [0:1];
+  reg     [     CNT_W-1:0] free_cnt;
+  reg     [     MSHRS-1:0] avail;
+  reg     [    LINE_W-1:0] line;
+  reg     [           5:0] off;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the beat bit of the last byte is used
+  reg     [           6:0] end_off;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                      thr;
+  reg                      m_hit;
+  reg                      f_hit;
+  reg                      n_hit;
+  reg     [MSHR_IDX_W-1:0] m_sel;
+  reg     [  FB_IDX_W-1:0] f_sel;
+  reg                      f_ready;
+  reg     [   TARGETS-1:0] own_live;
+  reg     [   TARGETS-1:0] own_thr;
+  reg     [    TCNT_W-1:0] own_cnt;
+  reg                      slot_found;
+  reg     [ TGT_IDX_W-1:0] slot_sel;
+  reg     [  MSHR_IDX_W:0] pick;
+  reg     [          63:0] hit_word   [0:1];
+  reg     [           1:0] hit_data;
+  reg     [   LW_MK_W-1:0] kind       [0:1];
+  reg     [    LINE_W-1:0] new_line0;
+  reg                      same_owner;
+  integer                  p;
+  integer                  i;
+
+  always @* begin
+    held_now[0] = held[0+:CNT_W];
+    held_now[1] = held[CNT_W+:CNT_W];
+    avail = mshr_free;
+    free_cnt = {CNT_W{1'b0}};
+    for (i = 0; i < MSHRS; i = i + 1) free_cnt = free_cnt + {{(CNT_W - 1) {1'b0}}, mshr_free[i]};
+    tw_valid = 2'b00;
+    tw_fb = 2'b00;
+    tw_midx = {2 * MSHR_IDX_W{1'b0}};
+    tw_fidx = {2 * FB_IDX_W{1'b0}};
+    tw_slot = {2 * TGT_IDX_W{1'b0}};
+    tw_data = {2 * TGT_W{1'b0}};
+    al_valid = 2'b00;
+    al_idx = {2 * MSHR_IDX_W{1'b0}};
+    al_thread = 2'b00;
+    al_pa = {2 * PA_W{1'b0}};
+    pol_refused = 2'b00;
+    hit_data = 2'b00;
+    new_line0 = {LINE_W{1'b0}};
+
+    for (p = 0; p < 2; p = p + 1) begin
+      line = req_pa_s3[p*PA_W+6+:LINE_W];
+      off = req_pa_s3[p*PA_W+:6];
+      end_off = {1'b0, off} + ({6'd0, 1'b1} << req_size_s3[p*2+:2]) - 7'd1;
+      thr = req_thread_s3[p];
+      kind[p] = LW_MK_NODATA;
+      hit_word[p] = 64'd0;
+
+      // holder search
+      m_hit = 1'b0;
+      m_sel = {MSHR_IDX_W{1'b0}};
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        if (mshr_open[i] && mshr_line[i*LINE_W+:LINE_W] == line) begin
+          m_hit = 1'b1;
+          m_sel = i[MSHR_IDX_W-1:0];
+        end
+      end
+      f_hit = 1'b0;
+      f_sel = {FB_IDX_W{1'b0}};
+      for (i = 0; i < FILL_BUFFERS; i = i + 1) begin
+        if (fb_valid[i] && fb_line[i*LINE_W+:LINE_W] == line) begin
+          f_hit = 1'b1;
+          f_sel = i[FB_IDX_W-1:0];
+        end
+      end
+      n_hit = (p == 1) && al_valid[0] && (new_line0 == line);
+      f_ready = f_hit && !fb_nodata[f_sel] && fb_present[f_sel*2+off[5]] &&
+                fb_present[f_sel*2+end_off[5]];
+
+      // target occupancy of the holder
+      own_live = {TARGETS{1'b0}};
+      own_thr = {TARGETS{1'b0}};
+      if (f_hit) begin
+        own_live = fb_tlive[f_sel*TARGETS+:TARGETS];
+        own_thr  = fb_tthr[f_sel*TARGETS+:TARGETS];
+      end else if (m_hit) begin
+        own_live = mshr_tlive[m_sel*TARGETS+:TARGETS];
+        own_thr  = mshr_tthr[m_sel*TARGETS+:TARGETS];
+      end
+      same_owner = 1'b0;
+      if (p == 1 && tw_valid[0]) begin
+        if (n_hit) same_owner = 1'b1;
+        else if (f_hit && tw_fb[0] && tw_fidx[0+:FB_IDX_W] == f_sel) same_owner = 1'b1;
+        else if (m_hit && !tw_fb[0] && tw_midx[0+:MSHR_IDX_W] == m_sel) same_owner = 1'b1;
+      end
+      if (same_owner) begin
+        own_live[tw_slot[0+:TGT_IDX_W]] = 1'b1;
+        own_thr[tw_slot[0+:TGT_IDX_W]]  = tw_data[0];
+      end
+      own_cnt = {TCNT_W{1'b0}};
+      slot_found = 1'b0;
+      slot_sel = {TGT_IDX_W{1'b0}};
+      for (i = TARGETS - 1; i >= 0; i = i - 1) begin
+        if (own_live[i] && own_thr[i] == thr) own_cnt = own_cnt + {{(TCNT_W - 1) {1'b0}}, 1'b1};
+        if (!own_live[i]) begin
+          slot_found = 1'b1;
+          slot_sel   = i[TGT_IDX_W-1:0];
+        end
+      end
+
+      if (req_valid_s3[p]) begin
+        if (f_ready) begin
+          kind[p] = LW_MK_DATA;
+          hit_data[p] = 1'b1;
+          hit_word[p] = line_bytes(fb_data[f_sel*512+:512], off);
+        end else if (f_hit || m_hit || n_hit) begin
+          if (!req_alloc_s3[p]) kind[p] = LW_MK_NODATA;
+          else if ((f_hit && fb_nodata[f_sel]) || !slot_found || own_cnt >= THREAD_SLOTS)
+            kind[p] = LW_MK_REFUSED;
+          else begin
+            kind[p] = LW_MK_TARGET;
+            tw_valid[p] = 1'b1;
+            tw_fb[p] = f_hit;
+            tw_fidx[p*FB_IDX_W+:FB_IDX_W] = f_sel;
+            tw_midx[p*MSHR_IDX_W+:MSHR_IDX_W] = n_hit ? al_idx[0+:MSHR_IDX_W] : m_sel;
+            tw_slot[p*TGT_IDX_W+:TGT_IDX_W] = slot_sel;
+          end
+        end else if (!req_alloc_s3[p]) begin
+          kind[p] = LW_MK_NODATA;
+        end else if (can_take(
+                held_now[thr], held_now[!thr], free_cnt, floor_eff, refused_recent[!thr]
+            )) begin
+          // Prefer a slot whose rsv entry no fill buffer still uses, so the victim request is not held.
+          pick = first_set(avail & ~slot_hold);
+          if (pick[MSHR_IDX_W]) pick = first_set(avail);
+          kind[p] = LW_MK_TARGET;
+          al_valid[p] = 1'b1;
+          al_idx[p*MSHR_IDX_W+:MSHR_IDX_W] = pick[MSHR_IDX_W-1:0];
+          al_thread[p] = thr;
+          al_pa[p*PA_W+:PA_W] = req_pa_s3[p*PA_W+:PA_W];
+          avail[pick[MSHR_IDX_W-1:0]] = 1'b0;
+          held_now[thr] = held_now[thr] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+          free_cnt = free_cnt - {{(CNT_W - 1) {1'b0}}, 1'b1};
+          if (p == 0) new_line0 = line;
+          tw_valid[p] = 1'b1;
+          tw_fb[p] = 1'b0;
+          tw_midx[p*MSHR_IDX_W+:MSHR_IDX_W] = pick[MSHR_IDX_W-1:0];
+          tw_slot[p*TGT_IDX_W+:TGT_IDX_W] = {TGT_IDX_W{1'b0}};
+        end else begin
+          kind[p] = LW_MK_REFUSED;
+          pol_refused[thr] = 1'b1;
+        end
+      end
+      tw_data[p*TGT_W+:TGT_W] = {
+        req_signed_s3[p],
+        req_size_s3[p*2+:2],
+        off,
+        req_rob_s3[p*ROB_W+:ROB_W],
+        req_lq_idx_s3[p*LQ_IDX_W+:LQ_IDX_W],
+        thr
+      };
+    end
+
+    // store miss
+    sm_req_ready = 1'b0;
+    sm_al_valid = 1'b0;
+    sm_al_idx = {MSHR_IDX_W{1'b0}};
+    sm_refused = 2'b00;
+    m_hit = 1'b0;
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (mshr_busy[i] && mshr_line[i*LINE_W+:LINE_W] == sm_req_line) m_hit = 1'b1;
+    end
+    for (i = 0; i < FILL_BUFFERS; i = i + 1) begin
+      if (fb_valid[i] && fb_line[i*LINE_W+:LINE_W] == sm_req_line) m_hit = 1'b1;
+    end
+    for (i = 0; i < 2; i = i + 1) begin
+      if (al_valid[i] && al_pa[i*PA_W+6+:LINE_W] == sm_req_line) m_hit = 1'b1;
+    end
+    // An Upgrade reserves its way at once, so it needs a slot with no fill buffer still showing a way.
+    pick = first_set(avail & ~slot_hold);
+    if (pick[MSHR_IDX_W] && !sm_req_upgrade) pick = first_set(avail);
+    // Only a policy refusal opens the fair-share window. A line in use or a missing free slot does not.
+    if (sm_req_valid && !m_hit) begin
+      if (!can_take(
+              held_now[sm_req_thread],
+              held_now[!sm_req_thread],
+              free_cnt,
+              floor_eff,
+              refused_recent[!sm_req_thread]
+          )) begin
+        sm_refused[sm_req_thread] = 1'b1;
+      end else if (!pick[MSHR_IDX_W]) begin
+        sm_req_ready = 1'b1;
+        sm_al_valid = 1'b1;
+        sm_al_idx = pick[MSHR_IDX_W-1:0];
+      end
+    end
+  end
+
+  // S4 ANSWER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_s4 <= 2'b00;
+      rsp_kind_s4  <= 4'd0;
+    end else begin
+      rsp_valid_s4 <= req_valid_s3;
+      rsp_kind_s4  <= {kind[1], kind[0]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hit_data[0]) rsp_data_s4[0+:64] <= hit_word[0];
+    if (hit_data[1]) rsp_data_s4[64+:64] <= hit_word[1];
+  end
+
+endmodule

@@ -1,0 +1,401 @@
+// MSHR array: victim, acquire and grant sequencing, and target tables up to the first beat.
+module lw_mshr_entry #(
+    parameter MSHRS       = 16,
+    parameter TARGETS     = 8,
+    parameter WBB_ENTRIES = 8,
+    parameter CSB_IDX_W   = 4,
+    parameter ROB_W       = 8,
+    parameter PA_W        = 44,
+    parameter SET_W       = 6,
+    parameter LINE_W      = 38,
+    parameter SRC_W       = 4,
+    parameter MSHR_IDX_W  = 4,
+    parameter FB_IDX_W    = 2,
+    parameter TGT_IDX_W   = 3,
+    parameter TGT_W       = 23
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // NEW MSHRS
+    input wire [             1:0] al_valid,
+    input wire [2*MSHR_IDX_W-1:0] al_idx,
+    input wire [             1:0] al_thread,
+    input wire [      2*PA_W-1:0] al_pa,
+    input wire                    sm_al_valid,
+    input wire [  MSHR_IDX_W-1:0] sm_al_idx,
+    input wire                    sm_req_thread,
+    input wire [   CSB_IDX_W-1:0] sm_req_idx,
+    input wire [      LINE_W-1:0] sm_req_line,
+    input wire                    sm_req_upgrade,
+    input wire [             2:0] sm_req_way,
+
+    // TARGET WRITES
+    input wire [             1:0] tw_valid,
+    input wire [2*MSHR_IDX_W-1:0] tw_midx,
+    input wire [ 2*TGT_IDX_W-1:0] tw_slot,
+    input wire [     2*TGT_W-1:0] tw_data,
+
+    // FLUSH
+    input wire             flush_valid,
+    input wire             flush_thread,
+    input wire [ROB_W-1:0] flush_rob,
+
+    // STATE VIEW
+    output wire [           MSHRS-1:0] mshr_valid,
+    output wire [           MSHRS-1:0] mshr_free,
+    output wire [           MSHRS-1:0] mshr_open,
+    output wire [    MSHRS*LINE_W-1:0] mshr_line,
+    output wire [   MSHRS*TARGETS-1:0] mshr_tlive,
+    output wire [   MSHRS*TARGETS-1:0] mshr_tthr,
+    output wire [2*(MSHR_IDX_W+1)-1:0] held,
+
+    // VICTIM
+    output wire                          vic_req_valid,
+    output wire [        MSHR_IDX_W-1:0] vic_req_mshr,
+    output wire                          vic_req_thread,
+    output wire [             SET_W-1:0] vic_req_set,
+    input  wire                          vic_gnt,
+    input  wire [                   2:0] vic_way,
+    input  wire                          vic_settled_valid,
+    input  wire [        MSHR_IDX_W-1:0] vic_settled_mshr,
+    input  wire [             MSHRS-1:0] slot_hold,
+    input  wire [             MSHRS-1:0] slot_busy,
+    input  wire [       MSHRS*SET_W-1:0] slot_set,
+    input  wire [           MSHRS*3-1:0] slot_way,
+    output reg  [             MSHRS-1:0] rsv_valid,
+    output reg  [       MSHRS*SET_W-1:0] rsv_set,
+    output reg  [           MSHRS*3-1:0] rsv_way,
+    input  wire [       WBB_ENTRIES-1:0] wbb_valid,
+    input  wire [WBB_ENTRIES*LINE_W-1:0] wbb_line,
+
+    // ACQUIRE
+    output reg              acq_valid,
+    output reg  [      1:0] acq_op,
+    output reg  [ PA_W-1:0] acq_addr,
+    output reg  [SRC_W-1:0] acq_source,
+    input  wire             acq_ready,
+
+    // GRANT
+    input  wire                gnt_valid,
+    input  wire [         1:0] gnt_op,
+    input  wire [         1:0] gnt_param,
+    input  wire [   SRC_W-1:0] gnt_source,
+    output wire                gnt_ready,
+    input  wire                fb_free_any,
+    input  wire [FB_IDX_W-1:0] fb_free_idx,
+
+    // HAND-OVER TO A FILL BUFFER
+    output reg                      mv_valid,
+    output wire [     FB_IDX_W-1:0] mv_fb,
+    output wire [   MSHR_IDX_W-1:0] mv_src,
+    output wire [       LINE_W-1:0] mv_line,
+    output wire [              2:0] mv_way,
+    output wire                     mv_thread,
+    output wire [              1:0] mv_state,
+    output wire                     mv_nodata,
+    output wire                     mv_st_valid,
+    output wire [    CSB_IDX_W-1:0] mv_st_idx,
+    output wire [      TARGETS-1:0] mv_tlive,
+    output wire [TARGETS*TGT_W-1:0] mv_tdata,
+    output reg                      bw_valid,
+    output wire [     FB_IDX_W-1:0] bw_fb,
+
+    output reg err
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
+  `include "lw_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CNT_W = MSHR_IDX_W + 1;
+  localparam ROB_LSB = TGT_W - ROB_W - 9;  // target is {sign, size, offset, rob, lq index, thread}
+  localparam [31:0] LAST_IDX_I = MSHRS - 1;
+  localparam [31:0] SRC_LIMIT_I = MSHRS;
+  localparam [MSHR_IDX_W:0] LAST_IDX = LAST_IDX_I[MSHR_IDX_W:0];
+  localparam [SRC_W:0] SRC_LIMIT = SRC_LIMIT_I[SRC_W:0];
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_IDLE = 3'd0;
+  localparam [ST_W-1:0] ST_VIC = 3'd1;  // waiting for a victim way
+  localparam [ST_W-1:0] ST_SETTLE = 3'd2;  // victim chosen, not yet settled
+  localparam [ST_W-1:0] ST_READY = 3'd3;  // may acquire once the WBB has no copy
+  localparam [ST_W-1:0] ST_GNT = 3'd4;  // acquire sent, waiting for the grant
+  localparam [ST_W-1:0] ST_FILL = 3'd5;  // first beat in, second beat pending
+
+  function flushed;
+    input [ROB_W-1:0] rob;
+    input [ROB_W-1:0] from;
+    begin
+      if (rob[ROB_W-1] == from[ROB_W-1]) flushed = rob[ROB_W-2:0] >= from[ROB_W-2:0];
+      else flushed = rob[ROB_W-2:0] < from[ROB_W-2:0];
+    end
+  endfunction
+
+  // ENTRY STATE
+  reg [     ST_W-1:0] state    [        0:MSHRS-1];
+  reg [   LINE_W-1:0] line     [        0:MSHRS-1];
+  reg [          5:0] first_off[        0:MSHRS-1];
+  reg                 thread   [        0:MSHRS-1];
+  reg [          1:0] op       [        0:MSHRS-1];
+  reg [          2:0] way      [        0:MSHRS-1];
+  reg                 way_ok   [        0:MSHRS-1];
+  reg [ FB_IDX_W-1:0] fb       [        0:MSHRS-1];
+  reg                 st_valid [        0:MSHRS-1];
+  reg [CSB_IDX_W-1:0] st_idx   [        0:MSHRS-1];
+  reg [  TARGETS-1:0] tlive    [        0:MSHRS-1];
+  reg [    TGT_W-1:0] tdata    [0:MSHRS*TARGETS-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < MSHRS; g = g + 1) begin : g_view
+      assign mshr_valid[g] = state[g] != ST_IDLE;
+      assign mshr_free[g] = state[g] == ST_IDLE;
+      assign mshr_open[g] = state[g] != ST_IDLE && state[g] != ST_FILL;
+      assign mshr_line[g*LINE_W+:LINE_W] = line[g];
+      assign mshr_tlive[g*TARGETS+:TARGETS] = tlive[g];
+    end
+    for (g = 0; g < MSHRS * TARGETS; g = g + 1) begin : g_tthr
+      assign mshr_tthr[g] = tdata[g][0];
+    end
+  endgenerate
+
+  // OCCUPANCY
+  reg [CNT_W-1:0] held_t0;
+  reg [CNT_W-1:0] held_t1;
+  integer i;
+  integer k;
+  always @* begin
+    held_t0 = {CNT_W{1'b0}};
+    held_t1 = {CNT_W{1'b0}};
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (state[i] != ST_IDLE && !thread[i]) held_t0 = held_t0 + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      if (state[i] != ST_IDLE && thread[i]) held_t1 = held_t1 + {{(CNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+  assign held = {held_t1, held_t0};
+
+  // RESERVATIONS
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (state[i] != ST_IDLE && way_ok[i]) begin
+        rsv_valid[i] = 1'b1;
+        rsv_set[i*SET_W+:SET_W] = line[i][SET_W-1:0];
+        rsv_way[i*3+:3] = way[i];
+      end else begin
+        rsv_valid[i] = slot_hold[i];
+        rsv_set[i*SET_W+:SET_W] = slot_set[i*SET_W+:SET_W];
+        rsv_way[i*3+:3] = slot_way[i*3+:3];
+      end
+    end
+  end
+
+  // VICTIM REQUEST
+  reg     [MSHR_IDX_W-1:0] vic_ptr;
+  reg     [     MSHRS-1:0] vic_want;
+  reg                      vic_any;
+  reg     [MSHR_IDX_W-1:0] vic_sel;
+  integer                  scan;
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) vic_want[i] = state[i] == ST_VIC && !slot_busy[i];
+    vic_any = 1'b0;
+    vic_sel = {MSHR_IDX_W{1'b0}};
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
+      scan = {{(32 - MSHR_IDX_W) {1'b0}}, vic_ptr} + i;
+      if (scan >= MSHRS) scan = scan - MSHRS;
+      if (vic_want[scan]) begin
+        vic_any = 1'b1;
+        vic_sel = scan[MSHR_IDX_W-1:0];
+      end
+    end
+  end
+  assign vic_req_valid = vic_any;
+  assign vic_req_mshr = vic_sel;
+  assign vic_req_thread = thread[vic_sel];
+  assign vic_req_set = line[vic_sel][SET_W-1:0];
+
+  // ACQUIRE CHOICE
+  reg     [     MSHRS-1:0] acq_want;
+  reg     [           1:0] acq_thr_any;
+  reg     [MSHR_IDX_W-1:0] acq_thr_sel  [0:1];
+  reg                      acq_last_thr;
+  reg                      acq_pick_thr;
+  integer                  w;
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      acq_want[i] = state[i] == ST_READY;
+      for (w = 0; w < WBB_ENTRIES; w = w + 1) begin
+        if (wbb_valid[w] && wbb_line[w*LINE_W+:LINE_W] == line[i]) acq_want[i] = 1'b0;
+      end
+    end
+    acq_thr_any = 2'b00;
+    acq_thr_sel[0] = {MSHR_IDX_W{1'b0}};
+    acq_thr_sel[1] = {MSHR_IDX_W{1'b0}};
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
+      if (acq_want[i]) begin
+        acq_thr_any[thread[i]] = 1'b1;
+        acq_thr_sel[thread[i]] = i[MSHR_IDX_W-1:0];
+      end
+    end
+    if (acq_thr_any == 2'b11) acq_pick_thr = !acq_last_thr;
+    else acq_pick_thr = acq_thr_any[1];
+  end
+  wire                  acq_load = (acq_thr_any != 2'b00) && (!acq_valid || acq_ready);
+  wire [MSHR_IDX_W-1:0] acq_sel = acq_thr_sel[acq_pick_thr];
+  wire [     SRC_W-1:0] acq_sel_src;
+  generate
+    if (SRC_W > MSHR_IDX_W) begin : g_src_pad
+      assign acq_sel_src = {{(SRC_W - MSHR_IDX_W) {1'b0}}, acq_sel};
+    end else begin : g_src_same
+      assign acq_sel_src = acq_sel;
+    end
+  endgenerate
+
+  // GRANT ACCEPTANCE
+  reg gnt_mid;  // first beat of a GrantData taken
+  reg out_of_reset;
+  assign gnt_ready = out_of_reset && (fb_free_any || gnt_mid);
+  wire gnt_fire = gnt_valid && gnt_ready;
+  wire src_ok = {1'b0, gnt_source} < SRC_LIMIT;
+  wire [MSHR_IDX_W-1:0] src = gnt_source[MSHR_IDX_W-1:0];
+  wire first_data = gnt_fire && src_ok && gnt_op == LW_GNT_DATA && !gnt_mid && state[src] == ST_GNT;
+  wire                  second_data = gnt_fire && src_ok && gnt_op == LW_GNT_DATA && gnt_mid &&
+                                      state[src] == ST_FILL;
+  wire                  plain_grant = gnt_fire && src_ok && gnt_op == LW_GNT_GRANT && !gnt_mid &&
+                                      state[src] == ST_GNT && op[src] == LW_ACQ_UPGRADE;
+  wire gnt_bad = gnt_fire && !first_data && !second_data && !plain_grant;
+
+  always @* begin
+    mv_valid = first_data || plain_grant;
+    bw_valid = second_data;
+  end
+  assign mv_fb = fb_free_idx;
+  assign mv_src = src;
+  assign mv_line = line[src];
+  assign mv_way = way[src];
+  assign mv_thread = thread[src];
+  assign mv_state = plain_grant ? LW_ST_M : gnt_param;
+  assign mv_nodata = plain_grant;
+  assign mv_st_valid = st_valid[src];
+  assign mv_st_idx = st_idx[src];
+  assign mv_tlive = tlive[src];
+  assign bw_fb = fb[src];
+  generate
+    for (g = 0; g < TARGETS; g = g + 1) begin : g_mv
+      assign mv_tdata[g*TGT_W+:TGT_W] = tdata[src*TARGETS+g];
+    end
+  endgenerate
+
+  // SEQUENCING
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        state[i] <= ST_IDLE;
+        way_ok[i] <= 1'b0;
+        st_valid[i] <= 1'b0;
+        tlive[i] <= {TARGETS{1'b0}};
+      end
+      vic_ptr <= {MSHR_IDX_W{1'b0}};
+      acq_valid <= 1'b0;
+      acq_last_thr <= 1'b0;
+      gnt_mid <= 1'b0;
+      out_of_reset <= 1'b0;
+      err <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+      err <= gnt_bad || (vic_gnt && !vic_req_valid) ||
+             (vic_settled_valid && state[vic_settled_mshr] != ST_SETTLE) ||
+             (plain_grant && tlive[src] != {TARGETS{1'b0}});
+
+      // allocation
+      for (i = 0; i < 2; i = i + 1) begin
+        if (al_valid[i]) begin
+          state[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= ST_VIC;
+          line[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= al_pa[i*PA_W+6+:LINE_W];
+          first_off[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= al_pa[i*PA_W+:6];
+          thread[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= al_thread[i];
+          op[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= LW_ACQ_GETS;
+          way_ok[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= 1'b0;
+          st_valid[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= 1'b0;
+          tlive[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= {TARGETS{1'b0}};
+        end
+      end
+      if (sm_al_valid) begin
+        state[sm_al_idx] <= sm_req_upgrade ? ST_READY : ST_VIC;
+        line[sm_al_idx] <= sm_req_line;
+        first_off[sm_al_idx] <= 6'd0;
+        thread[sm_al_idx] <= sm_req_thread;
+        op[sm_al_idx] <= sm_req_upgrade ? LW_ACQ_UPGRADE : LW_ACQ_GETM;
+        way[sm_al_idx] <= sm_req_way;
+        way_ok[sm_al_idx] <= sm_req_upgrade;
+        st_valid[sm_al_idx] <= 1'b1;
+        st_idx[sm_al_idx] <= sm_req_idx;
+        tlive[sm_al_idx] <= {TARGETS{1'b0}};
+      end
+
+      // flush
+      if (flush_valid) begin
+        for (i = 0; i < MSHRS; i = i + 1) begin
+          for (k = 0; k < TARGETS; k = k + 1) begin
+            if (tdata[i*TARGETS+k][0] == flush_thread && flushed(
+                    tdata[i*TARGETS+k][ROB_LSB+:ROB_W], flush_rob
+                ))
+              tlive[i][k] <= 1'b0;
+          end
+        end
+      end
+
+      // victim
+      if (vic_req_valid && vic_gnt) begin
+        state[vic_sel] <= ST_SETTLE;
+        way[vic_sel] <= vic_way;
+        way_ok[vic_sel] <= 1'b1;
+        vic_ptr <= ({1'b0, vic_sel} == LAST_IDX) ? {MSHR_IDX_W{1'b0}} : vic_sel + 1'b1;
+      end
+      if (vic_settled_valid && state[vic_settled_mshr] == ST_SETTLE)
+        state[vic_settled_mshr] <= ST_READY;
+
+      // acquire
+      if (acq_load) begin
+        acq_valid <= 1'b1;
+        acq_op <= op[acq_sel];
+        acq_addr <= {line[acq_sel], first_off[acq_sel]};
+        acq_source <= acq_sel_src;
+        acq_last_thr <= acq_pick_thr;
+        state[acq_sel] <= ST_GNT;
+      end else if (acq_ready) begin
+        acq_valid <= 1'b0;
+      end
+
+      // grant
+      if (first_data) begin
+        state[src] <= ST_FILL;
+        fb[src] <= fb_free_idx;
+        gnt_mid <= 1'b1;
+      end
+      if (second_data || plain_grant) begin
+        state[src] <= ST_IDLE;
+        way_ok[src] <= 1'b0;
+        gnt_mid <= 1'b0;
+      end
+      if (gnt_fire && gnt_op == LW_GNT_DATA && gnt_mid && !second_data) gnt_mid <= 1'b0;
+
+      // targets, after the allocation clear
+      for (i = 0; i < 2; i = i + 1) begin
+        if (tw_valid[i]) begin
+          tlive[tw_midx[i*MSHR_IDX_W+:MSHR_IDX_W]][tw_slot[i*TGT_IDX_W+:TGT_IDX_W]] <=
+              !(flush_valid && tw_data[i*TGT_W] == flush_thread &&
+                flushed(tw_data[i*TGT_W+ROB_LSB+:ROB_W], flush_rob));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      if (tw_valid[i])
+        tdata[tw_midx[i*MSHR_IDX_W+:MSHR_IDX_W]*TARGETS+tw_slot[i*TGT_IDX_W+:TGT_IDX_W]] <=
+            tw_data[i*TGT_W+:TGT_W];
+    end
+  end
+
+endmodule
