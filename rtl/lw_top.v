@@ -291,7 +291,10 @@ module lw_top #(
   wire [11:0]                      bg_way;
   wire [2047:0]                    bg_wdata;
   wire [31:0]                      arr_bg_gnt;
+  // The refill client only writes, so its read lane is left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [2047:0]                    arr_bg_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // INSTALL
   wire                             mshr_inst_valid;
