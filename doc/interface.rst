@@ -441,7 +441,9 @@ serializes requests per line.
   beats of one grant are consecutive on the channel.
 * The L1 answers every grant with one GrantAck carrying the line address and the
   source. The L2 sends no probe for that line to this L1 between the grant and its
-  GrantAck.
+  GrantAck. The L2 must match a GrantAck by its line address, because the MSHR, and
+  with it the source, is freed at the last grant beat and may already carry a new
+  acquire for another line when the GrantAck leaves.
 * A dirty line leaving the L1 sends ReleaseData (two beats, beat 0 first) and waits
   for ReleaseAck. Clean lines leave silently, so the L2 may probe a line the L1 no
   longer holds.
