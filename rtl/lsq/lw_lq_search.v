@@ -1,0 +1,223 @@
+// Ordering searches over the load queue: store-load overlap and line notifications.
+module lw_lq_search #(
+    parameter LQ_ENTRIES = 32,
+    parameter LQ_IDX_W   = 5,
+    parameter PA_W       = 44,
+    parameter LINE_W     = 38
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ENTRY STATE
+    input wire [     2*LQ_ENTRIES-1:0] lq_valid,
+    input wire [     4*LQ_ENTRIES-1:0] lq_state,
+    input wire [2*LQ_ENTRIES*PA_W-1:0] lq_pa,
+    input wire [     4*LQ_ENTRIES-1:0] lq_size,
+    input wire [   2*(LQ_IDX_W+1)-1:0] lq_head,
+
+    // LOADS IN S2
+    input wire [           1:0] pipe_addr_valid_s2,
+    input wire [           1:0] pipe_addr_thread_s2,
+    input wire [2*LQ_IDX_W-1:0] pipe_addr_lq_idx_s2,
+    input wire [    2*PA_W-1:0] pipe_addr_pa_s2,
+    input wire [           3:0] pipe_addr_size_s2,
+
+    // STORE IN S2
+    input wire              st_chk_valid,
+    input wire              st_chk_thread,
+    input wire [  PA_W-1:0] st_chk_pa,
+    input wire [       1:0] st_chk_size,
+    input wire [LQ_IDX_W:0] st_chk_lq_snap,
+
+    // NOTIFICATIONS
+    input wire [         2:0] ntf_valid,
+    input wire [3*LINE_W-1:0] ntf_line,
+    input wire [         5:0] ntf_thread_mask,
+
+    output reg [2*LQ_ENTRIES-1:0] flag_set
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
+  `include "lw_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LQ_PTR_W = LQ_IDX_W + 1;
+  localparam ENTRIES = 2 * LQ_ENTRIES;
+  localparam LQ_DONE = 2'd3;
+  localparam LQ_IDLE = 2'd0;
+
+  function [LQ_IDX_W-1:0] idx_add;
+    input [LQ_IDX_W-1:0] idx;
+    input [LQ_IDX_W-1:0] count;
+    reg [LQ_IDX_W:0] sum;
+    begin
+      sum = {1'b0, idx} + {1'b0, count};
+      if (sum >= LQ_ENTRIES[LQ_IDX_W:0]) idx_add = sum[LQ_IDX_W-1:0] - LQ_ENTRIES[LQ_IDX_W-1:0];
+      else idx_add = sum[LQ_IDX_W-1:0];
+    end
+  endfunction
+
+  function [LQ_IDX_W-1:0] age_of;
+    input [LQ_IDX_W-1:0] idx;
+    input [LQ_IDX_W-1:0] head;
+    begin
+      if (idx >= head) age_of = idx - head;
+      else age_of = idx + LQ_ENTRIES[LQ_IDX_W-1:0] - head;
+    end
+  endfunction
+
+  function overlap;
+    input [PA_W-1:0] pa_a;
+    input [1:0] size_a;
+    input [PA_W-1:0] pa_b;
+    input [1:0] size_b;
+    reg [6:0] end_a;
+    reg [6:0] end_b;
+    begin
+      end_a = {1'b0, pa_a[5:0]} + (7'd1 << size_a);
+      end_b = {1'b0, pa_b[5:0]} + (7'd1 << size_b);
+      overlap = pa_a[PA_W-1:6] == pa_b[PA_W-1:6] && {1'b0, pa_a[5:0]} < end_b && {1'b0, pa_b[5:0]} < end_a;
+    end
+  endfunction
+
+  // DELAYED NOTIFICATIONS
+  reg [         2:0] ntf_valid_q;
+  reg [3*LINE_W-1:0] ntf_line_q;
+  reg [         5:0] ntf_mask_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ntf_valid_q <= 3'b000;
+      ntf_mask_q  <= 6'b0;
+    end else begin
+      ntf_valid_q <= ntf_valid;
+      ntf_mask_q  <= ntf_thread_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    ntf_line_q <= ntf_line;
+  end
+
+  // EFFECTIVE ADDRESS OF EACH ENTRY
+  // A load in S2 writes its entry at the end of the cycle, so its address is taken from
+  // the pipe here.
+  reg     [ ENTRIES-1:0] in_s2;
+  reg     [    PA_W-1:0] eff_pa  [0:ENTRIES-1];
+  reg     [         1:0] eff_size[0:ENTRIES-1];
+  reg     [ ENTRIES-1:0] passed;
+  reg     [ ENTRIES-1:0] unperf;
+  reg     [LQ_IDX_W-1:0] age     [0:ENTRIES-1];
+  reg     [LQ_IDX_W-1:0] head_idx[        0:1];
+  reg     [LQ_IDX_W-1:0] ent_idx [0:ENTRIES-1];
+
+  integer                e;
+  integer                p;
+  integer                t;
+  integer                k;
+  integer                n;
+
+  always @* begin
+    for (t = 0; t < 2; t = t + 1) begin
+      for (k = 0; k < LQ_ENTRIES; k = k + 1) ent_idx[t*LQ_ENTRIES+k] = k[LQ_IDX_W-1:0];
+    end
+    head_idx[0] = lq_head[0+:LQ_IDX_W];
+    head_idx[1] = lq_head[LQ_PTR_W+:LQ_IDX_W];
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      in_s2[e]    = 1'b0;
+      eff_pa[e]   = lq_pa[e*PA_W+:PA_W];
+      eff_size[e] = lq_size[2*e+:2];
+      for (p = 0; p < 2; p = p + 1) begin
+        if (pipe_addr_valid_s2[p] && pipe_addr_thread_s2[p] == (e >= LQ_ENTRIES) &&
+            pipe_addr_lq_idx_s2[p*LQ_IDX_W+:LQ_IDX_W] == ent_idx[e]) begin
+          in_s2[e]    = 1'b1;
+          eff_pa[e]   = pipe_addr_pa_s2[p*PA_W+:PA_W];
+          eff_size[e] = pipe_addr_size_s2[2*p+:2];
+        end
+      end
+      passed[e] = lq_valid[e] && (lq_state[2*e+:2] != LQ_IDLE || in_s2[e]);
+      unperf[e] = lq_valid[e] && (lq_state[2*e+:2] != LQ_DONE || in_s2[e]);
+      age[e]    = age_of(ent_idx[e], head_idx[e>=LQ_ENTRIES]);
+    end
+  end
+
+  // STORE-LOAD OVERLAP
+  reg [  LQ_IDX_W-1:0] snap_age;
+  reg                  snap_full;
+  reg [LQ_ENTRIES-1:0] st_cand;
+  reg                  st_hit;
+  reg [  LQ_IDX_W-1:0] st_pick;
+  reg [  LQ_IDX_W-1:0] scan_idx;
+  reg [  LQ_PTR_W-1:0] st_head;
+
+  always @* begin
+    st_head = lq_head[st_chk_thread*LQ_PTR_W+:LQ_PTR_W];
+    snap_full = st_chk_lq_snap[LQ_IDX_W] != st_head[LQ_IDX_W] &&
+                st_chk_lq_snap[LQ_IDX_W-1:0] == st_head[LQ_IDX_W-1:0];
+    snap_age = age_of(st_chk_lq_snap[LQ_IDX_W-1:0], st_head[LQ_IDX_W-1:0]);
+    for (k = 0; k < LQ_ENTRIES; k = k + 1) begin
+      st_cand[k] = st_chk_valid && ~snap_full && passed[st_chk_thread*LQ_ENTRIES+k] &&
+                   age[st_chk_thread*LQ_ENTRIES+k] >= snap_age &&
+                   overlap(
+        eff_pa[st_chk_thread*LQ_ENTRIES+k],
+        eff_size[st_chk_thread*LQ_ENTRIES+k],
+        st_chk_pa,
+        st_chk_size
+      );
+    end
+    st_hit  = 1'b0;
+    st_pick = {LQ_IDX_W{1'b0}};
+    for (k = LQ_ENTRIES - 1; k >= 0; k = k - 1) begin
+      scan_idx = idx_add(st_head[LQ_IDX_W-1:0], k[LQ_IDX_W-1:0]);
+      if (st_cand[scan_idx]) begin
+        st_hit  = 1'b1;
+        st_pick = scan_idx;
+      end
+    end
+  end
+
+  // OLDEST UNPERFORMED LOAD
+  reg [         1:0] has_unperf;
+  reg [LQ_IDX_W-1:0] oldest_unperf[0:1];
+
+  always @* begin
+    for (t = 0; t < 2; t = t + 1) begin
+      has_unperf[t]    = 1'b0;
+      oldest_unperf[t] = {LQ_IDX_W{1'b0}};
+      for (k = LQ_ENTRIES - 1; k >= 0; k = k - 1) begin
+        if (unperf[t*LQ_ENTRIES+k] && (~has_unperf[t] || age[t*LQ_ENTRIES+k] < oldest_unperf[t])) begin
+          has_unperf[t]    = 1'b1;
+          oldest_unperf[t] = age[t*LQ_ENTRIES+k];
+        end
+      end
+    end
+  end
+
+  // NOTIFICATION MATCH
+  reg [ENTRIES-1:0] ntf_hit;
+
+  always @* begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      ntf_hit[e] = 1'b0;
+      for (n = 0; n < LW_NTF_SOURCES; n = n + 1) begin
+        if (ntf_valid[n] && ntf_thread_mask[2*n+(e>=LQ_ENTRIES)] &&
+            ntf_line[n*LINE_W+:LINE_W] == eff_pa[e][PA_W-1:6])
+          ntf_hit[e] = 1'b1;
+        if (ntf_valid_q[n] && ntf_mask_q[2*n+(e>=LQ_ENTRIES)] &&
+            ntf_line_q[n*LINE_W+:LINE_W] == eff_pa[e][PA_W-1:6])
+          ntf_hit[e] = 1'b1;
+      end
+    end
+  end
+
+  // FLAGS
+  always @* begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      flag_set[e] = passed[e] && ntf_hit[e] && has_unperf[e>=LQ_ENTRIES] &&
+                    age[e] > oldest_unperf[e>=LQ_ENTRIES];
+    end
+    if (st_hit)
+      flag_set[st_chk_thread?LQ_ENTRIES[LQ_IDX_W:0]+{1'b0, st_pick} : {1'b0, st_pick}] = 1'b1;
+  end
+
+endmodule
