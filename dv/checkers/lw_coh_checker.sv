@@ -1,0 +1,174 @@
+module lw_coh_checker #(
+    parameter PA_W  = 44,
+    parameter SET_W = 6,
+    parameter SRC_W = 4
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             acq_valid,
+    input logic             acq_ready,
+    input logic [SRC_W-1:0] acq_source,
+    input logic             rel_valid,
+    input logic             rel_ready,
+    input logic [      1:0] rel_op,
+    input logic [      1:0] rel_param,
+    input logic [ PA_W-1:0] rel_addr,
+    input logic [SRC_W-1:0] rel_source,
+    input logic             rel_beat,
+    input logic [    255:0] rel_data,
+    input logic             prb_valid,
+    input logic             prb_ready,
+    input logic             mshr_gack_valid,
+    input logic             mshr_gack_ready,
+    input logic [SRC_W-1:0] mshr_gack_source,
+    input logic             stw_valid,
+    input logic [SET_W-1:0] stw_set,
+    input logic [      2:0] stw_way,
+    input logic             drain_pin_valid,
+    input logic [SET_W-1:0] drain_pin_set,
+    input logic [      2:0] drain_pin_way,
+    input logic             probe_own_wbb,
+    input logic             probe_pinned,
+    input logic [      1:0] probe_state,
+    input logic             err_protocol
+);
+
+  localparam logic [1:0] REL_DATA = 2'd0;
+  localparam logic [1:0] REL_PACK = 2'd1;
+  localparam logic [1:0] REL_PACKD = 2'd2;
+  localparam logic [1:0] REL_GACK = 2'd3;
+  localparam int PROBE_BOUND = 4096;
+
+  // Set by a testbench that sends unexpected messages on purpose.
+  bit  allow_protocol_error = 1'b0;
+
+  wire rel_fire = rel_valid && rel_ready;
+  wire rel_two = rel_op == REL_DATA || rel_op == REL_PACKD;
+
+  // RELEASE CHANNEL HANDSHAKE
+  a_rel_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid && !rel_ready |=> rel_valid && $stable(
+      {rel_op, rel_param, rel_addr, rel_source, rel_beat, rel_data}
+  ));
+  a_rel_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> rel_addr[5:0] == 6'd0);
+  a_rel_param :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid |-> (rel_op == REL_GACK && rel_param == 2'd0) || (rel_op == REL_DATA && rel_param == 2'd0) ||
+      ((rel_op == REL_PACK || rel_op == REL_PACKD) && (rel_param == 2'd0 || rel_param == 2'd1)));
+
+  // NO INTERLEAVING
+  logic             second_due;
+  logic [      1:0] first_op;
+  logic [ PA_W-1:0] first_addr;
+  logic [SRC_W-1:0] first_source;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_due   <= 1'b0;
+      first_op     <= '0;
+      first_addr   <= '0;
+      first_source <= '0;
+    end else if (rel_fire) begin
+      second_due   <= rel_two && !rel_beat;
+      first_op     <= rel_op;
+      first_addr   <= rel_addr;
+      first_source <= rel_source;
+    end
+  end
+
+  a_rel_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_fire && !second_due |-> !rel_beat);
+  a_rel_no_interleave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_fire && second_due |-> rel_beat && rel_op == first_op && rel_addr == first_addr && rel_source == first_source);
+
+  // PROBE ANSWERED EXACTLY ONCE
+  logic probe_open;
+  int   probe_age;
+  wire  probe_take = prb_valid && prb_ready;
+  wire  probe_answer = rel_fire && (rel_op == REL_PACK || (rel_op == REL_PACKD && rel_beat));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_open <= 1'b0;
+      probe_age  <= 0;
+    end else begin
+      if (probe_take) probe_open <= 1'b1;
+      else if (probe_answer) probe_open <= 1'b0;
+      probe_age <= probe_open ? probe_age + 1 : 0;
+    end
+  end
+
+  a_probe_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_take |-> !probe_open);
+  a_probe_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_answer |-> probe_open);
+  a_probe_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_age < PROBE_BOUND);
+
+  // PROBEACKDATA SOURCE
+  a_probe_data_from_m_or_wbb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid && rel_op == REL_PACKD |-> probe_own_wbb || (probe_pinned && probe_state == 2'd3));
+
+  // STATE WRITE AGAINST THE DRAIN
+  a_stw_not_drain_pinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stw_valid |-> !(drain_pin_valid && drain_pin_set == stw_set && drain_pin_way == stw_way));
+
+  // ACQUIRE SOURCES
+  logic [(1<<SRC_W)-1:0] source_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) source_busy <= '0;
+    else begin
+      if (mshr_gack_valid && mshr_gack_ready) source_busy[mshr_gack_source] <= 1'b0;
+      if (acq_valid && acq_ready) source_busy[acq_source] <= 1'b1;
+    end
+  end
+
+  a_acq_source_free :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_valid && acq_ready |-> !source_busy[acq_source]);
+
+  // UNEXPECTED MESSAGES
+  a_no_protocol_error :
+  assert property (@(posedge clk) disable iff (!rst_n) err_protocol |-> allow_protocol_error);
+
+endmodule
+
+bind lw_coh lw_coh_checker #(
+    .PA_W (PA_W),
+    .SET_W(SET_W),
+    .SRC_W(SRC_W)
+) u_coh_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .acq_valid       (acq_valid),
+    .acq_ready       (acq_ready),
+    .acq_source      (acq_source),
+    .rel_valid       (rel_valid),
+    .rel_ready       (rel_ready),
+    .rel_op          (rel_op),
+    .rel_param       (rel_param),
+    .rel_addr        (rel_addr),
+    .rel_source      (rel_source),
+    .rel_beat        (rel_beat),
+    .rel_data        (rel_data),
+    .prb_valid       (prb_valid),
+    .prb_ready       (prb_ready),
+    .mshr_gack_valid (mshr_gack_valid),
+    .mshr_gack_ready (mshr_gack_ready),
+    .mshr_gack_source(mshr_gack_source),
+    .stw_valid       (stw_valid),
+    .stw_set         (stw_set),
+    .stw_way         (stw_way),
+    .drain_pin_valid (drain_pin_valid),
+    .drain_pin_set   (drain_pin_set),
+    .drain_pin_way   (drain_pin_way),
+    .probe_own_wbb   (u_probe.prb_own_q),
+    .probe_pinned    (u_probe.prb_pin_q),
+    .probe_state     (u_probe.prb_state_q),
+    .err_protocol    (err_protocol)
+);
