@@ -1,0 +1,8 @@
++incdir+rtl/include
+dv/models/fakeram_256x64.v
+rtl/common/lw_sram_1p.v
+rtl/array/lw_bank_arb.v
+rtl/array/lw_array_tags.v
+rtl/array/lw_array.v
+dv/checkers/lw_array_checker.sv
+dv/unit/array/tb_array.sv

@@ -1,0 +1,106 @@
+// Grant of one data macro among the two load pipes and four background clients.
+module lw_bank_arb (
+    input  wire       clk,
+    input  wire       rst_n,
+    input  wire [5:0] req,     // pipe 0, pipe 1, background 0 to 3
+    input  wire [5:0] thread,
+    input  wire       revoke,  // grant withdrawn after the fact, state kept
+    output reg  [5:0] gnt
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
+  `include "lw_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam REQS = 6;
+  localparam AGE_W = 4;
+  localparam AGE_MAX = 4'd8;
+
+  reg     [AGE_W-1:0] age_q      [0:LW_BG_CLIENTS-1];
+  reg     [      2:0] ptr_q      [              0:1];
+  reg                 pref_q;
+
+  wire                load_claim;
+  reg     [ REQS-1:0] cont;
+  wire                has_t0;
+  wire                has_t1;
+  wire                both;
+  wire                sel_thread;
+  wire    [ REQS-1:0] elig;
+  reg     [ REQS-1:0] upper;
+  reg                 found;
+  reg     [      2:0] winner;
+
+  integer             c;
+  integer             i;
+
+  // CONTENDERS
+  assign load_claim = req[0] | req[1];
+
+  // Background waits for macros a load holds this cycle until it has aged.
+  always @(*) begin
+    cont[1:0] = req[1:0];
+    for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin
+      cont[2+c] = req[2+c] & (~load_claim | (age_q[c] >= AGE_MAX));
+    end
+  end
+
+  // THREAD TURN
+  assign has_t0     = |(cont & ~thread);
+  assign has_t1     = |(cont & thread);
+  assign both       = has_t0 & has_t1;
+  assign sel_thread = both ? pref_q : has_t1;
+  assign elig       = cont & (sel_thread ? thread : ~thread);
+
+  // ROUND ROBIN INSIDE THE THREAD
+  always @(*) begin
+    for (i = 0; i < REQS; i = i + 1) begin
+      upper[i] = elig[i] & (i >= ptr_q[sel_thread]);
+    end
+    found  = 1'b0;
+    winner = 3'd0;
+    for (i = REQS - 1; i >= 0; i = i - 1) begin
+      if (elig[i] && !(|upper)) begin
+        found  = 1'b1;
+        winner = i[2:0];
+      end
+    end
+    for (i = REQS - 1; i >= 0; i = i - 1) begin
+      if (upper[i]) begin
+        found  = 1'b1;
+        winner = i[2:0];
+      end
+    end
+    gnt = {REQS{1'b0}};
+    if (found) begin
+      gnt[winner] = 1'b1;
+    end
+  end
+
+  // STATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pref_q   <= 1'b0;
+      ptr_q[0] <= 3'd0;
+      ptr_q[1] <= 3'd0;
+      for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin
+        age_q[c] <= {AGE_W{1'b0}};
+      end
+    end else begin
+      if (both && !revoke) begin
+        pref_q <= ~sel_thread;
+      end
+      if (found && !revoke) begin
+        ptr_q[sel_thread] <= (winner == REQS - 1) ? 3'd0 : winner + 3'd1;
+      end
+      for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin
+        if (req[2+c] && !gnt[2+c]) begin
+          age_q[c] <= (age_q[c] >= AGE_MAX) ? AGE_MAX : age_q[c] + 4'd1;
+        end else begin
+          age_q[c] <= {AGE_W{1'b0}};
+        end
+      end
+    end
+  end
+
+endmodule
