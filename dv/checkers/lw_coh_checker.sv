@@ -18,6 +18,8 @@ module lw_coh_checker #(
     input logic [    255:0] rel_data,
     input logic             prb_valid,
     input logic             prb_ready,
+    input logic             gnt_complete,
+    input logic [SRC_W-1:0] gnt_source,
     input logic             mshr_gack_valid,
     input logic             mshr_gack_ready,
     input logic [SRC_W-1:0] mshr_gack_source,
@@ -39,8 +41,11 @@ module lw_coh_checker #(
   localparam logic [1:0] REL_GACK = 2'd3;
   localparam int PROBE_BOUND = 4096;
 
-  // Set by a testbench that sends unexpected messages on purpose.
+  // Set by a testbench that sends unexpected messages on purpose, or by the plusarg
+  // lw_protocol_error_ok for a top-level test that does the same.
   bit  allow_protocol_error = 1'b0;
+
+  initial allow_protocol_error = $test$plusargs("lw_protocol_error_ok");
 
   wire rel_fire = rel_valid && rel_ready;
   wire rel_two = rel_op == REL_DATA || rel_op == REL_PACKD;
@@ -124,7 +129,9 @@ module lw_coh_checker #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) source_busy <= '0;
     else begin
-      if (mshr_gack_valid && mshr_gack_ready) source_busy[mshr_gack_source] <= 1'b0;
+      // The MSHR frees at the last grant beat, so its source may carry a new acquire
+      // before the old GrantAck leaves.
+      if (gnt_complete) source_busy[gnt_source] <= 1'b0;
       if (acq_valid && acq_ready) source_busy[acq_source] <= 1'b1;
     end
   end
@@ -158,6 +165,8 @@ bind lw_coh lw_coh_checker #(
     .rel_data        (rel_data),
     .prb_valid       (prb_valid),
     .prb_ready       (prb_ready),
+    .gnt_complete    (gnt_complete),
+    .gnt_source      (gnt_source),
     .mshr_gack_valid (mshr_gack_valid),
     .mshr_gack_ready (mshr_gack_ready),
     .mshr_gack_source(mshr_gack_source),
