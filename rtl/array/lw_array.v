@@ -221,7 +221,7 @@ module lw_array #(
   // BACKGROUND GRANTS
   generate
     for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin : g_bg_gnt
-      for (b = 0; b < LW_BANKS; b = b + 1) begin : g_bank
+      for (b = 0; b < LW_BANKS; b = b + 1) begin : g_bg_bank
         assign bg_gnt[8*c+b] = arb_gnt[(2*b)*REQS+2+c] | arb_gnt[(2*b+1)*REQS+2+c];
       end
     end

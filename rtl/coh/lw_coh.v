@@ -172,7 +172,9 @@ module lw_coh #(
   wire [1:0] gnt_src_op = src_op_q[gnt_source];
   wire gnt_src_half = src_half_q[gnt_source];
   wire gnt_need_m = gnt_src_op != LW_ACQ_GETS;
-  wire gnt_rel_src = (gnt_source >> WBB_IDX_W) == {SRC_W{1'b0}};
+  // Widened first so the shift never reaches past the operand at small sizes.
+  wire [SRC_W+WBB_IDX_W-1:0] gnt_source_wide = {{WBB_IDX_W{1'b0}}, gnt_source};
+  wire gnt_rel_src = (gnt_source_wide >> WBB_IDX_W) == {(SRC_W + WBB_IDX_W) {1'b0}};
 
   wire gnt_data_ok = (gnt_op == LW_GNT_DATA) && (gnt_src_st == SRC_ACQ) &&
       (gnt_param != LW_ST_I) && (!gnt_need_m || gnt_param == LW_ST_M) &&

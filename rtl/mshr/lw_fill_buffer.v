@@ -128,15 +128,15 @@ module lw_fill_buffer #(
   endfunction
 
   function [63:0] extend;
-    input [511:0] data;
-    input [5:0] off;
+    input [511:0] line_data;
+    input [5:0] byte_off;
     input [1:0] size;
     input sign;
     /* verilator lint_off UNUSEDSIGNAL */  // only the low word of the shift is used
     reg [511:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      shifted = data >> {off, 3'b000};
+      shifted = line_data >> {byte_off, 3'b000};
       case (size)
         LW_SIZE_B: extend = {{56{sign & shifted[7]}}, shifted[7:0]};
         LW_SIZE_H: extend = {{48{sign & shifted[15]}}, shifted[15:0]};
@@ -148,13 +148,13 @@ module lw_fill_buffer #(
 
   function beats_in;
     input [TGT_W-1:0] tgt;
-    input [1:0] present;
+    input [1:0] beats;
     /* verilator lint_off UNUSEDSIGNAL */  // only the beat bit of the last byte is used
     reg [6:0] last;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
       last = {1'b0, tgt[OFF_LSB+:6]} + ({6'd0, 1'b1} << tgt[SIZE_LSB+:2]) - 7'd1;
-      beats_in = present[tgt[OFF_LSB+5]] && present[last[5]];
+      beats_in = beats[tgt[OFF_LSB+5]] && beats[last[5]];
     end
   endfunction
 

@@ -92,7 +92,7 @@ module lw_mshr_alloc #(
   function can_take;
     input [CNT_W-1:0] mine;
     input [CNT_W-1:0] other;
-    input [CNT_W-1:0] free_cnt;
+    input [CNT_W-1:0] free_now;
     input [CNT_W-1:0] floor_v;
     input blocked;
     reg [CNT_W-1:0] need;
@@ -100,31 +100,31 @@ module lw_mshr_alloc #(
     begin
       need = (floor_v > other) ? floor_v - other : {CNT_W{1'b0}};
       cap = ALL - floor_v;
-      can_take = (free_cnt != 0) &&
+      can_take = (free_now != 0) &&
                  ((mine < floor_v) ||
-                  ((mine < cap) && (free_cnt > need) && !(blocked && (mine >= HALF))));
+                  ((mine < cap) && (free_now > need) && !(blocked && (mine >= HALF))));
     end
   endfunction
 
   function [MSHR_IDX_W:0] first_set;  // top bit flags none found
     input [MSHRS-1:0] vec;
-    integer i;
+    integer n;
     begin
       first_set = {1'b1, {MSHR_IDX_W{1'b0}}};
-      for (i = MSHRS - 1; i >= 0; i = i - 1) begin
-        if (vec[i]) first_set = {1'b0, i[MSHR_IDX_W-1:0]};
+      for (n = MSHRS - 1; n >= 0; n = n - 1) begin
+        if (vec[n]) first_set = {1'b0, n[MSHR_IDX_W-1:0]};
       end
     end
   endfunction
 
   function [63:0] line_bytes;
-    input [511:0] data;
-    input [5:0] off;
+    input [511:0] line_data;
+    input [5:0] byte_off;
     /* verilator lint_off UNUSEDSIGNAL */  // only the low word of the shift is used
     reg [511:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      shifted = data >> {off, 3'b000};
+      shifted = line_data >> {byte_off, 3'b000};
       line_bytes = shifted[63:0];
     end
   endfunction

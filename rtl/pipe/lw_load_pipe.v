@@ -146,6 +146,7 @@ module lw_load_pipe #(
     input [63:0] under;
     integer k;
     begin
+      merge_bytes = under;
       for (k = 0; k < 8; k = k + 1) begin
         merge_bytes[8*k+:8] = mask[k] ? over[8*k+:8] : under[8*k+:8];
       end
