@@ -19,6 +19,14 @@ module lw_pipe_checker (
   logic fire;
   logic fire_bad;
 
+  // Cycles since reset, so the four-cycle history holds only live cycles.
+  logic [2:0] since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != 3'd7) since_reset <= since_reset + 3'd1;
+  end
+
   assign fire     = iss_valid && iss_ready && lq_rd_valid_s1;
   assign fire_bad = iss_valid && iss_ready && !lq_rd_valid_s1;
 
@@ -31,12 +39,14 @@ module lw_pipe_checker (
 
   // RESPONSE TIMING
   a_rsp_from_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(fire, 4))
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && since_reset >= 3'd4 |-> $past(
+      fire, 4
+  ))
   else $error("response without an issue four cycles before");
 
   // A flush in any cycle of the load's flight may drop it, so only unflushed loads are checked.
   a_issue_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 3'd4 && $past(
       fire && !flush_valid, 4
   ) && !$past(
       flush_valid, 3

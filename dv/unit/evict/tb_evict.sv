@@ -719,8 +719,11 @@ module tb_evict;
   // ==========================================================================
   // MONITOR AND REFERENCE CHECKS
   // ==========================================================================
+  // The first edge is skipped, because flops that start from random values with reset
+  // already low see no reset edge and clear only at that edge.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (cycle == 0) begin
+    end else if (!rst_n) begin
       if (prb_ready || m_acq_ready || gnt_ready || rel_valid || vic_gnt || inv_valid || e_bg_req || p_bg_req ||
           vic_settled_valid || e_ntf_valid || c_ntf_valid || c_stw_valid || mnt_req || wbb_valid != 0)
         $fatal(
