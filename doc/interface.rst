@@ -16,7 +16,8 @@ Conventions
   asynchronously and released inside the block through a two-flop synchronizer.
 * A transfer on a valid/ready pair happens in a cycle where both are high. Unless a
   port says otherwise, ready may depend on valid and on the other inputs of the same
-  cycle, and valid must not depend on ready.
+  cycle, and valid must not depend on ready. On the L2 channels a sender that has
+  raised valid keeps it, with the same message, until the transfer.
 * Ports without a ready (responses, order violation, late response, probe answers
   inside the block) must be taken by the receiver in the cycle they are valid.
 * Per-slot fields of a multi-slot port are packed with slot 0 in the low bits
@@ -452,9 +453,12 @@ serializes requests per line.
   otherwise. ``rel_param`` gives the state kept. A probe is answered from the L1's
   state at the time, also when an acquire for the line is outstanding.
 * A probe that finds the line in the write-back buffer with its ReleaseData not yet
-  sent is answered with ProbeAckData, and that ReleaseData is never sent. If the
-  ReleaseData has been sent, the probe is answered with ProbeAck and the ReleaseAck
-  still follows.
+  started is answered with ProbeAckData, and that ReleaseData is never sent. A
+  ReleaseData has started once its first beat has been presented on the release
+  channel, whether or not the L2 has taken it. A started ReleaseData is completed, the
+  probe is then answered with ProbeAck, and the ReleaseAck still follows. An L2 that
+  holds a ReleaseData back while it probes the same line therefore receives the
+  ReleaseData before the ProbeAck.
 * The L1 never acquires a line while its ReleaseData or its write-back entry for that
   line is pending.
 * The grant and release channels never wait on the acquire channel. The L1 sinks grant
