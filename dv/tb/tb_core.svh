@@ -1,0 +1,1130 @@
+// PENDING RESPONSE
+class tb_pend;
+  tb_op op;
+  int inc;
+  int due;
+  int issue_cycle;
+  int pipe;
+  int squashed_at = -1;
+  bit none;            // issue to an empty entry, no response allowed
+  int exp_exc = -1;    // cause that must come
+  bit fault_tlb_ok;
+  bit tlb_ok;
+  bit order_must;
+  bit order_may;
+  int fwd_must;        // 1 data from the store, 2 replay fwd_partial
+  tb_op fwd_store;
+  bit fwd_ok;
+endclass
+
+class tb_squashed;
+  bit thr;
+  bit is_ld;
+  int lq, sq, rob, cycle;
+endclass
+
+class tb_st_rec;
+  bit thr;
+  int rob;
+  longint unsigned pa;
+  int n;
+  int cycle;
+endclass
+
+class tb_sfence;
+  bit thr;
+  bit asid_valid;
+  int asid;
+  bit va_valid;
+  longint unsigned va;
+  bit done;
+  int done_cycle;
+endclass
+
+// CORE BUS-FUNCTIONAL MODEL
+class tb_core;
+  tb_model m;
+  int cycle;
+
+  tb_op prog[2][$];
+  tb_op robq[2][$];
+  tb_pend lpend[2][$];
+  tb_pend spend[$];
+  tb_squashed hist[$];
+  tb_st_rec st_log[$];
+  tb_op disp_list[2][$];
+  int next_rob[2], next_lq[2], next_sq[2];
+  int lq_occ[2], sq_occ[2];
+  int lq_freed[2][$];
+  int last_fence_commit[2];
+  int last_atomic_done[2];
+  longint unsigned resv[2];
+  bit resv_v[2];
+
+  // knobs
+  longint unsigned trace_pa = 64'hffff_ffff_ffff_ffff;
+  bit auto_dispatch[2], auto_issue[2], auto_commit[2];
+  int disp_pct[2], issue_pct[2], commit_pct[2];
+  int pipe_mask[2];
+  bit oldest_first;
+  int backoff_max;
+  int flush_pm;
+  int max_inflight;
+  int max_inflight_t[2];
+  bit drop_flushed[2];
+  bit burst;
+  bit strict_ordv;
+  bit strict_lq_ready;
+  bit hold_flush;
+  int offset_mode;     // 0 random split, 1 zero offset
+
+  // flush requests
+  bit freq_v[2]; int freq_rob[2]; int freq_at[2]; bit freq_trap[2];
+  bit flushing[2];
+  bit cur_flush_trap;
+
+  // raw drives for misuse tests
+  bit raw_issue_v; int raw_issue_thr; int raw_issue_lq; int raw_issue_pipe;
+  bit raw_commit_v; int raw_commit_thr; int raw_commit_lq;
+  bit raw_commit_now;
+
+  tb_sfence sf_q[$];
+
+  // statistics
+  longint unsigned rpl[2][6];
+  longint unsigned misses[2];
+  longint unsigned stalls[2];
+  longint unsigned rsp_data[2];
+  longint unsigned rsp_total[2];
+  int ordv_count[2];
+  int last_ordv_rob[2];
+  int first_accept_cycle;
+  int flush_count[2];
+  int late_count[2];
+  int commits[2];
+  int data_log_cycle[$];
+  int data_log_thr[$];
+  int data_log_pipe[$];
+  bit keep_data_log;
+  tb_op committed_log[$];
+  bit keep_log;
+  int last_progress;
+
+  // sampled pins
+  bit [1:0] s_disp_ld_ready; bit [9:0] s_disp_ld_lq_idx; bit s_disp_st_ready; bit [4:0] s_disp_st_sq_idx;
+  bit [1:0] s_iss_ld_ready;
+  bit [1:0] s_ld_rsp_valid; bit [1:0] s_ld_rsp_thread; bit [15:0] s_ld_rsp_rob; bit [9:0] s_ld_rsp_lq_idx;
+  bit [3:0] s_ld_rsp_kind; bit [5:0] s_ld_rsp_cause; bit [127:0] s_ld_rsp_data;
+  bit s_st_iss_ready; bit s_st_rsp_valid; bit s_st_rsp_thread; bit [7:0] s_st_rsp_rob; bit [4:0] s_st_rsp_sq_idx;
+  bit [1:0] s_st_rsp_kind; bit [2:0] s_st_rsp_cause;
+  bit s_late_valid; bit s_late_kind; bit s_late_thread; bit [7:0] s_late_rob; bit [4:0] s_late_lq_idx;
+  bit [4:0] s_late_sq_idx; bit [63:0] s_late_data;
+  bit s_ordv_valid; bit s_ordv_thread; bit [7:0] s_ordv_rob;
+  bit [1:0] s_cmt_ld_ready; bit s_cmt_st_ready;
+  bit s_sfence_ready;
+
+  // driven pins
+  bit [1:0] d_disp_ld_valid; bit [1:0] d_disp_ld_thread; bit [15:0] d_disp_ld_rob; bit [3:0] d_disp_ld_size;
+  bit [1:0] d_disp_ld_signed;
+  bit d_disp_st_valid; bit d_disp_st_thread; bit [7:0] d_disp_st_rob; bit [2:0] d_disp_st_op;
+  bit [3:0] d_disp_st_amo_func; bit [1:0] d_disp_st_size; bit [1:0] d_disp_st_pos;
+  bit [1:0] d_iss_ld_valid; bit [1:0] d_iss_ld_thread; bit [9:0] d_iss_ld_lq_idx; bit [127:0] d_iss_ld_base;
+  bit [23:0] d_iss_ld_offset;
+  bit d_st_iss_valid; bit d_st_iss_thread; bit [4:0] d_st_iss_sq_idx; bit [63:0] d_st_iss_base;
+  bit [11:0] d_st_iss_offset; bit [63:0] d_st_iss_data;
+  bit [1:0] d_cmt_ld_valid; bit [1:0] d_cmt_ld_thread; bit [9:0] d_cmt_ld_lq_idx;
+  bit d_cmt_st_valid; bit d_cmt_st_thread; bit [4:0] d_cmt_st_sq_idx;
+  bit d_flush_valid; bit d_flush_thread; bit [7:0] d_flush_rob;
+  bit d_sfence_valid; bit d_sfence_thread; bit d_sfence_asid_valid; bit [15:0] d_sfence_asid;
+  bit d_sfence_va_valid; bit [63:0] d_sfence_va;
+
+  // slots of the cycle being driven
+  tb_op disp_slot[3];
+  tb_op iss_slot[2];
+  tb_op st_slot;
+  tb_op cmt_slot[3];
+
+  function new(tb_model mm);
+    m = mm;
+    for (int t = 0; t < 2; t++) begin
+      auto_dispatch[t] = 1; auto_issue[t] = 1; auto_commit[t] = 1;
+      disp_pct[t] = 100; issue_pct[t] = 100; commit_pct[t] = 100;
+      pipe_mask[t] = 3;
+    end
+    oldest_first = 0;
+    backoff_max = 3;
+    flush_pm = 0;
+    max_inflight = 56;
+    max_inflight_t[0] = 56;
+    max_inflight_t[1] = 56;
+    drop_flushed[0] = 0;
+    drop_flushed[1] = 0;
+    burst = 0;
+    strict_ordv = 0;
+    strict_lq_ready = 1;
+    hold_flush = 0;
+    offset_mode = 0;
+    keep_log = 0;
+    keep_data_log = 0;
+    reset_state();
+    clear_stats();
+  endfunction
+
+  function void clear_stats();
+    for (int t = 0; t < 2; t++) begin
+      for (int c = 0; c < 6; c++) rpl[t][c] = 0;
+      misses[t] = 0; stalls[t] = 0; rsp_data[t] = 0; rsp_total[t] = 0;
+    end
+  endfunction
+
+  function void reset_state();
+    for (int t = 0; t < 2; t++) begin
+      next_rob[t] = 0; next_lq[t] = 0; next_sq[t] = 0;
+      lq_occ[t] = 0; sq_occ[t] = 0;
+      lq_freed[t].delete();
+      robq[t].delete();
+      lpend[t].delete();
+      disp_list[t].delete();
+      freq_v[t] = 0; flushing[t] = 0;
+      last_fence_commit[t] = -1000; last_atomic_done[t] = -1000;
+      resv_v[t] = 0;
+    end
+    spend.delete();
+    hist.delete();
+    st_log.delete();
+    sf_q.delete();
+    raw_issue_v = 0; raw_commit_v = 0;
+    first_accept_cycle = -1;
+    idle_pins();
+  endfunction
+
+  // Drop every in-flight operation after a reset, the core re-executes them.
+  function void on_reset();
+    tb_op re[$];
+    for (int t = 0; t < 2; t++) begin
+      re.delete();
+      for (int i = 0; i < robq[t].size(); i++) begin
+        tb_op op;
+        op = robq[t][i];
+        op.inc++;
+        op.clear();
+        re.push_back(op);
+      end
+      for (int i = re.size() - 1; i >= 0; i--) prog[t].push_front(re[i]);
+    end
+    reset_state();
+    clear_stats();
+  endfunction
+
+  function void idle_pins();
+    d_disp_ld_valid = 0; d_disp_ld_thread = 0; d_disp_ld_rob = 0; d_disp_ld_size = 0; d_disp_ld_signed = 0;
+    d_disp_st_valid = 0; d_disp_st_thread = 0; d_disp_st_rob = 0; d_disp_st_op = 0; d_disp_st_amo_func = 0;
+    d_disp_st_size = 0; d_disp_st_pos = 0;
+    d_iss_ld_valid = 0; d_iss_ld_thread = 0; d_iss_ld_lq_idx = 0; d_iss_ld_base = 0; d_iss_ld_offset = 0;
+    d_st_iss_valid = 0; d_st_iss_thread = 0; d_st_iss_sq_idx = 0; d_st_iss_base = 0; d_st_iss_offset = 0;
+    d_st_iss_data = 0;
+    d_cmt_ld_valid = 0; d_cmt_ld_thread = 0; d_cmt_ld_lq_idx = 0;
+    d_cmt_st_valid = 0; d_cmt_st_thread = 0; d_cmt_st_sq_idx = 0;
+    d_flush_valid = 0; d_flush_thread = 0; d_flush_rob = 0;
+    d_sfence_valid = 0; d_sfence_thread = 0; d_sfence_asid_valid = 0; d_sfence_asid = 0;
+    d_sfence_va_valid = 0; d_sfence_va = 0;
+    for (int i = 0; i < 3; i++) begin disp_slot[i] = null; cmt_slot[i] = null; end
+    iss_slot[0] = null; iss_slot[1] = null; st_slot = null;
+    raw_commit_now = 0;
+  endfunction
+
+  function bit busy();
+    return prog[0].size() != 0 || prog[1].size() != 0 || robq[0].size() != 0 || robq[1].size() != 0 ||
+           lpend[0].size() != 0 || lpend[1].size() != 0 || spend.size() != 0;
+  endfunction
+
+  function bit thread_busy(int t);
+    return prog[t].size() != 0 || robq[t].size() != 0;
+  endfunction
+
+  function void fail(string msg);
+    $fatal(1, "core model: %s (cycle %0d)", msg, cycle);
+  endfunction
+
+  function string opname(tb_op op);
+    return $sformatf("T%0d rob %0d %s va %h size %0d", op.thr, op.rob, op.kind.name(), op.va, op.nbytes());
+  endfunction
+
+  function bit sv39(int t);
+    return m.satp_mode[t] == LW_SATP_SV39 && m.priv[t] != LW_PRIV_M;
+  endfunction
+
+  function void push(tb_op op);
+    longint unsigned pa;
+    int e;
+    e = m.translate(op.thr, op.va, op.kind != K_LD, pa);
+    op.pa = (e < 0) ? pa : op.va;
+    if (op.kind != K_LD && op.kind != K_FENCE && e < 0 && !crosses(op.va, op.size)) m.note_writer(op.thr, op.pa, op.nbytes());
+    prog[op.thr].push_back(op);
+  endfunction
+
+  // OBSERVE ONE CYCLE
+  function void observe();
+    for (int p = 0; p < 2; p++) check_load_rsp(p);
+    check_store_rsp();
+    check_late();
+    check_ordv();
+    take_dispatch();
+    take_commit();
+    take_issue();
+    take_sfence();
+    if (d_flush_valid) do_flush(d_flush_thread, d_flush_rob, cur_flush_trap);
+  endfunction
+
+  // LOAD RESPONSES
+  function void check_load_rsp(int p);
+    tb_pend r;
+    tb_op op;
+    int thr, rb, lq, kind, cause;
+    longint unsigned data;
+    r = null;
+    if (lpend[p].size() > 0 && lpend[p][0].due == cycle) r = lpend[p].pop_front();
+    if (r == null) begin
+      if (s_ld_rsp_valid[p]) fail($sformatf("load response on pipe %0d with no issue four cycles earlier", p));
+      return;
+    end
+    if (r.none) begin
+      if (s_ld_rsp_valid[p]) fail($sformatf("load response on pipe %0d for an issue to an empty LQ entry", p));
+      return;
+    end
+    op = r.op;
+    if (r.squashed_at >= 0) begin
+      if (s_ld_rsp_valid[p] && r.squashed_at < cycle)
+        fail($sformatf("load response on pipe %0d for T%0d rob %0d flushed in cycle %0d", p, op.thr, s_ld_rsp_rob[p*8 +: 8], r.squashed_at));
+      return;
+    end
+    op.in_pipe = 0;
+    if (!s_ld_rsp_valid[p]) fail($sformatf("no load response on pipe %0d four cycles after issue of %s", p, opname(op)));
+    thr = s_ld_rsp_thread[p];
+    rb = s_ld_rsp_rob[p*8 +: 8];
+    lq = s_ld_rsp_lq_idx[p*5 +: 5];
+    kind = s_ld_rsp_kind[p*2 +: 2];
+    cause = s_ld_rsp_cause[p*3 +: 3];
+    data = s_ld_rsp_data[p*64 +: 64];
+    if (thr != op.thr || rb != op.rob || lq != op.lq)
+      fail($sformatf("load response pipe %0d names T%0d rob %0d lq %0d, issued %s lq %0d", p, thr, rb, lq, opname(op), op.lq));
+    rsp_total[thr]++;
+    op.rsp_kind = kind; op.rsp_cause = cause; op.rsp_cycle = cycle; op.rsp_count++;
+    op.kinds_seen |= 1 << kind;
+    if (op.first_kind < 0) begin
+      op.first_kind = kind;
+      op.first_cause = cause;
+    end
+    check_kind(r, kind, cause, 1);
+    case (kind)
+      LW_RSP_DATA: begin
+        rsp_data[thr]++;
+        if (keep_data_log) begin
+          data_log_cycle.push_back(cycle);
+          data_log_thr.push_back(thr);
+          data_log_pipe.push_back(p);
+        end
+        got_value(op, data, r.issue_cycle);
+      end
+      LW_RSP_MISS: begin
+        misses[thr]++;
+        op.wait_late = 1;
+        op.value_issue = r.issue_cycle;
+      end
+      LW_RSP_REPLAY: begin
+        rpl[thr][cause]++;
+        op.replays++;
+        op.hold_until = cycle + rnd(backoff_max + 1);
+      end
+      default: begin
+        op.excepted = 1;
+        op.exc_cause = cause;
+      end
+    endcase
+  endfunction
+
+  function void check_kind(tb_pend r, int kind, int cause, bit is_load);
+    string who;
+    who = opname(r.op);
+    if (kind == 1 && !is_load) fail($sformatf("store response kind 1 for %s", who));
+    if (r.exp_exc >= 0) begin
+      if (kind == 3 && cause == r.exp_exc) return;
+      if (r.fault_tlb_ok && kind == 2 && cause == LW_RPL_TLB_MISS) return;
+      fail($sformatf("%s expected exception %0d, got kind %0d cause %0d", who, r.exp_exc, kind, cause));
+    end
+    if (kind == 3) fail($sformatf("%s took exception %0d, none expected", who, cause));
+    if (kind == 2 && cause > LW_RPL_BUSY) fail($sformatf("%s replay cause %0d", who, cause));
+    if (kind == 2 && cause == LW_RPL_TLB_MISS && !r.tlb_ok) fail($sformatf("%s replayed tlb_miss without translation", who));
+    if (!is_load) begin
+      if (kind == 2 && cause != LW_RPL_TLB_MISS) fail($sformatf("%s store replay cause %0d", who, cause));
+      return;
+    end
+    if (kind == 2 && (cause == LW_RPL_TLB_MISS || cause == LW_RPL_BUSY)) return;
+    if (r.order_must) begin
+      if (!(kind == 2 && cause == LW_RPL_ORDER))
+        fail($sformatf("%s issued behind an uncommitted FENCE or unperformed atomic, expected replay order, got kind %0d cause %0d", who, kind, cause));
+      return;
+    end
+    if (kind == 2 && cause == LW_RPL_ORDER && !r.order_may)
+      fail($sformatf("%s replayed order with no older FENCE or atomic pending", who));
+    if (r.fwd_must != 0 && r.fwd_store != null && r.fwd_store.committed && r.fwd_store.commit_cycle <= r.due) return;
+    if (r.fwd_must == 1 && kind != 0)
+      fail($sformatf("%s fully covered by older store rob %0d, expected data, got kind %0d cause %0d", who, r.fwd_store.rob, kind, cause));
+    if (r.fwd_must == 2 && !(kind == 2 && cause == LW_RPL_FWD))
+      fail($sformatf("%s partly covered by older store rob %0d, expected replay fwd_partial, got kind %0d cause %0d", who, r.fwd_store.rob, kind, cause));
+    if (kind == 2 && cause == LW_RPL_FWD && !r.fwd_ok && r.fwd_must != 2)
+      fail($sformatf("%s replayed fwd_partial with no overlapping store of its thread", who));
+  endfunction
+
+  // An older store of the thread whose address was not known early enough excuses a stale value.
+  function bit stale_excuse(tb_op ld, int tl);
+    for (int i = 0; i < robq[ld.thr].size(); i++) begin
+      tb_op s;
+      s = robq[ld.thr][i];
+      if (s == ld) break;
+      if (s.kind != K_ST || s.excepted) continue;
+      if (!overlap(s.pa, s.nbytes(), ld.pa, ld.nbytes())) continue;
+      if (!s.addr_done || s.addr_cycle >= tl - 2) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void got_value(tb_op op, longint unsigned data, int tl);
+    longint unsigned expv;
+    if (overlap(op.pa, op.nbytes(), trace_pa, 1))
+      $display("core trace %0d: %s value %h, issued cycle %0d", cycle, opname(op), data, tl);
+    op.has_value = 1;
+    op.value = data;
+    op.value_cycle = cycle;
+    op.value_issue = tl;
+    last_progress = cycle;
+    if (m.exact(op.thr, op.pa, op.nbytes())) begin
+      expv = m.load_value(op, robq[op.thr]);
+      if (data != expv) begin
+        if (stale_excuse(op, tl)) op.stale = 1;
+        else fail($sformatf("%s pa %h returned %h, expected %h", opname(op), op.pa, data, expv));
+      end
+    end else if (m.is_mono(op.pa, op.nbytes())) begin
+      if (data > m.mono_max[op.pa])
+        fail($sformatf("%s returned %0d, a value never made visible (latest %0d)", opname(op), data, m.mono_max[op.pa]));
+    end
+  endfunction
+
+  // STORE RESPONSES
+  function void check_store_rsp();
+    tb_pend r;
+    tb_op op;
+    int kind, cause;
+    r = null;
+    if (spend.size() > 0 && spend[0].due == cycle) r = spend.pop_front();
+    if (r == null) begin
+      if (s_st_rsp_valid) fail("store response with no issue three cycles earlier");
+      return;
+    end
+    op = r.op;
+    if (r.squashed_at >= 0) begin
+      if (s_st_rsp_valid && r.squashed_at < cycle) fail($sformatf("store response for %s flushed in cycle %0d", opname(op), r.squashed_at));
+      return;
+    end
+    op.in_pipe = 0;
+    if (!s_st_rsp_valid) fail($sformatf("no store response three cycles after issue of %s", opname(op)));
+    if (s_st_rsp_thread != op.thr || s_st_rsp_rob != op.rob || s_st_rsp_sq_idx != op.sq)
+      fail($sformatf("store response names T%0d rob %0d sq %0d, issued %s sq %0d", s_st_rsp_thread, s_st_rsp_rob, s_st_rsp_sq_idx, opname(op), op.sq));
+    kind = s_st_rsp_kind;
+    cause = s_st_rsp_cause;
+    check_kind(r, kind, cause, 0);
+    case (kind)
+      LW_SRSP_DONE: begin
+        last_progress = cycle;
+        if (op.kind == K_ST) begin
+          tb_st_rec s;
+          if (overlap(op.pa, op.nbytes(), trace_pa, 1))
+            $display("core trace %0d: store done %s pa %h data %h, issued cycle %0d", cycle, opname(op), op.pa, op.data, r.issue_cycle);
+          op.addr_done = 1;
+          op.addr_cycle = r.issue_cycle;
+          s = new();
+          s.thr = op.thr; s.rob = op.rob; s.pa = op.pa; s.n = op.nbytes(); s.cycle = r.issue_cycle;
+          st_log.push_back(s);
+          if (st_log.size() > 256) void'(st_log.pop_front());
+        end
+      end
+      LW_SRSP_REPLAY: begin
+        op.hold_until = cycle + rnd(backoff_max + 1);
+        if (op.kind != K_ST) op.atomic_issued = 0;
+      end
+      default: begin
+        op.excepted = 1;
+        op.exc_cause = cause;
+      end
+    endcase
+  endfunction
+
+  // LATE ANSWERS
+  function bit in_hist(bit thr, bit is_ld, int idx, int rb);
+    foreach (hist[i])
+      if (hist[i].thr == thr && hist[i].is_ld == is_ld && hist[i].rob == rb && (is_ld ? hist[i].lq : hist[i].sq) == idx && hist[i].cycle < cycle)
+        return 1;
+    return 0;
+  endfunction
+
+  function void check_late();
+    int t;
+    tb_op op;
+    if (!s_late_valid) return;
+    t = s_late_thread;
+    op = null;
+    if (s_late_kind == LW_LATE_LOAD) begin
+      for (int i = 0; i < robq[t].size(); i++)
+        if (robq[t][i].kind == K_LD && robq[t][i].wait_late && robq[t][i].lq == s_late_lq_idx && robq[t][i].rob == s_late_rob) begin
+          op = robq[t][i];
+          break;
+        end
+      if (op == null) begin
+        if (in_hist(t, 1, s_late_lq_idx, s_late_rob)) fail($sformatf("late answer for flushed load T%0d rob %0d lq %0d", t, s_late_rob, s_late_lq_idx));
+        for (int i = 0; i < robq[t].size(); i++)
+          if (robq[t][i].lq == s_late_lq_idx && robq[t][i].rob == s_late_rob && robq[t][i].in_pipe)
+            fail($sformatf("late answer for %s came before its load response", opname(robq[t][i])));
+        fail($sformatf("late answer T%0d rob %0d lq %0d with no miss outstanding", t, s_late_rob, s_late_lq_idx));
+      end
+      op.wait_late = 0;
+      late_count[t]++;
+      got_value(op, s_late_data, op.value_issue);
+      return;
+    end
+    for (int i = 0; i < robq[t].size(); i++)
+      if (robq[t][i].kind != K_LD && robq[t][i].atomic_issued && !robq[t][i].atomic_done && robq[t][i].sq == s_late_sq_idx && robq[t][i].rob == s_late_rob) begin
+        op = robq[t][i];
+        break;
+      end
+    if (op == null) fail($sformatf("atomic late answer T%0d rob %0d sq %0d with no atomic outstanding", t, s_late_rob, s_late_sq_idx));
+    atomic_result(op, s_late_data);
+  endfunction
+
+  function void atomic_result(tb_op op, longint unsigned data);
+    longint unsigned old, nv, a, b, expv;
+    bit ex;
+    int n;
+    n = op.nbytes();
+    ex = m.exact(op.thr, op.pa, n);
+    old = m.rd_raw(op.pa, n);
+    op.atomic_done = 1;
+    op.has_value = 1;
+    op.value = data;
+    last_atomic_done[op.thr] = cycle;
+    last_progress = cycle;
+    case (op.kind)
+      K_LR: begin
+        expv = extend(old, op.size, 1);
+        if (ex && data != expv) fail($sformatf("%s returned %h, expected %h", opname(op), data, expv));
+        resv[op.thr] = op.pa;
+        resv_v[op.thr] = 1;
+      end
+      K_SC: begin
+        if (data > 1) fail($sformatf("%s result %h", opname(op), data));
+        if (data == 0) begin
+          if (!resv_v[op.thr] || resv[op.thr] != op.pa) fail($sformatf("%s succeeded with no reservation", opname(op)));
+          for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = op.data[i*8 +: 8];
+        end
+        resv_v[op.thr] = 0;
+      end
+      default: begin
+        expv = extend(old, op.size, 1);
+        if (ex && data != expv) fail($sformatf("%s returned %h, expected %h", opname(op), data, expv));
+        a = extend(old, op.size, 1);
+        b = extend(op.data, op.size, 1);
+        case (op.amo)
+          LW_AMO_SWAP: nv = b;
+          LW_AMO_ADD:  nv = a + b;
+          LW_AMO_XOR:  nv = a ^ b;
+          LW_AMO_AND:  nv = a & b;
+          LW_AMO_OR:   nv = a | b;
+          LW_AMO_MIN:  nv = ($signed(a) < $signed(b)) ? a : b;
+          LW_AMO_MAX:  nv = ($signed(a) > $signed(b)) ? a : b;
+          LW_AMO_MINU: nv = (extend(old, op.size, 0) < extend(op.data, op.size, 0)) ? a : b;
+          default:     nv = (extend(old, op.size, 0) > extend(op.data, op.size, 0)) ? a : b;
+        endcase
+        for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = nv[i*8 +: 8];
+      end
+    endcase
+  endfunction
+
+  // ORDER VIOLATIONS
+  function bit justified(tb_op ld);
+    int tl;
+    tl = ld.value_issue >= 0 ? ld.value_issue : ld.last_issue;
+    for (int i = 0; i < robq[ld.thr].size(); i++) begin
+      tb_op s;
+      s = robq[ld.thr][i];
+      if (s == ld) break;
+      if (s.kind != K_ST || s.last_issue < 0) continue;
+      if (overlap(s.pa, s.nbytes(), ld.pa, ld.nbytes()) && s.last_issue >= tl - 2) return 1;
+    end
+    foreach (st_log[i]) begin
+      tb_st_rec s;
+      s = st_log[i];
+      if (s.thr != ld.thr || !rob_older(s.rob, ld.rob)) continue;
+      if (!overlap(s.pa, s.n, ld.pa, ld.nbytes())) continue;
+      if (s.cycle >= tl - 2) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void check_ordv();
+    int t, rb;
+    tb_op op;
+    if (!s_ordv_valid) return;
+    t = s_ordv_thread;
+    rb = s_ordv_rob;
+    op = null;
+    for (int i = 0; i < robq[t].size(); i++) if (robq[t][i].rob == rb) begin op = robq[t][i]; break; end
+    if (op == null) begin
+      foreach (hist[i]) if (hist[i].thr == t && hist[i].rob == rb && hist[i].cycle < cycle)
+        fail($sformatf("order violation for T%0d rob %0d after it was flushed", t, rb));
+      fail($sformatf("order violation names T%0d rob %0d, no uncommitted load has that id", t, rb));
+    end
+    if (op.kind != K_LD) fail($sformatf("order violation names %s, not a load", opname(op)));
+    if (op.reported) fail($sformatf("%s reported twice", opname(op)));
+    op.reported = 1;
+    ordv_count[t]++;
+    last_ordv_rob[t] = rb;
+    if (strict_ordv && !justified(op)) fail($sformatf("order violation for %s with no overlapping older store resolved after it", opname(op)));
+    if (!freq_v[t] || rob_older(rb, freq_rob[t])) begin
+      freq_v[t] = 1;
+      freq_rob[t] = rb;
+      freq_at[t] = cycle + rnd(3);
+      freq_trap[t] = 0;
+    end
+  endfunction
+
+  // DISPATCH
+  function void take_dispatch();
+    for (int t = 0; t < 2; t++) begin
+      int acc, fr;
+      bit refused;
+      if (disp_list[t].size() == 0) continue;
+      acc = 0; refused = 0;
+      fr = 0;
+      for (int i = 0; i < lq_freed[t].size(); i++) if (lq_freed[t][i] >= cycle - 2) fr++;
+      for (int i = 0; i < disp_list[t].size(); i++) begin
+        tb_op op;
+        int slot;
+        bit ok;
+        op = disp_list[t][i];
+        slot = -1;
+        for (int s = 0; s < 3; s++) if (disp_slot[s] == op) slot = s;
+        ok = (slot == 2) ? s_disp_st_ready : s_disp_ld_ready[slot];
+        if (op.kind == K_LD) begin
+          if (ok && lq_occ[t] >= LQ_N) fail($sformatf("load slot %0d of T%0d accepted with %0d of its %0d LQ entries in use", slot, t, lq_occ[t], LQ_N));
+          if (!ok && !refused && strict_lq_ready && lq_occ[t] + fr < LQ_N)
+            fail($sformatf("load slot %0d of T%0d refused with %0d of %0d LQ entries in use", slot, t, lq_occ[t], LQ_N));
+        end else begin
+          if (ok && sq_occ[t] >= SQ_N) fail($sformatf("store slot of T%0d accepted with its SQ half full of uncommitted entries", t));
+        end
+        if (ok && refused) fail($sformatf("T%0d slot %0d accepted while an older slot of the thread was refused", t, slot));
+        if (!ok) begin
+          refused = 1;
+          continue;
+        end
+        if (op.kind == K_LD) begin
+          int idx;
+          idx = s_disp_ld_lq_idx[slot*5 +: 5];
+          if (idx != next_lq[t]) fail($sformatf("%s given LQ %0d, expected %0d", opname(op), idx, next_lq[t]));
+          op.lq = idx;
+          next_lq[t] = (next_lq[t] + 1) % LQ_N;
+          lq_occ[t]++;
+        end else begin
+          if (s_disp_st_sq_idx != next_sq[t]) fail($sformatf("%s given SQ %0d, expected %0d", opname(op), s_disp_st_sq_idx, next_sq[t]));
+          op.sq = s_disp_st_sq_idx;
+          next_sq[t] = (next_sq[t] + 1) % SQ_N;
+          sq_occ[t]++;
+        end
+        op.dispatched = 1;
+        op.disp_cycle = cycle;
+        if (first_accept_cycle < 0) first_accept_cycle = cycle;
+        next_rob[t] = (op.rob + op.rob_delta) & 255;
+        acc++;
+      end
+      if (refused) stalls[t]++;
+      for (int i = 0; i < acc; i++) robq[t].push_back(prog[t].pop_front());
+      while (lq_freed[t].size() > 0 && lq_freed[t][0] < cycle - 4) void'(lq_freed[t].pop_front());
+    end
+  endfunction
+
+  // COMMIT
+  function void commit_load(tb_op op);
+    int t;
+    longint unsigned expv;
+    t = op.thr;
+    if (robq[t].size() == 0 || robq[t][0] != op) fail($sformatf("commit of %s out of order", opname(op)));
+    if (op.reported) fail($sformatf("%s committed after its order violation", opname(op)));
+    if (op.stale) fail($sformatf("%s committed with stale value %h, no order violation was reported", opname(op), op.value));
+    if (m.exact(t, op.pa, op.nbytes())) begin
+      expv = m.load_value(op, robq[t]);
+      if (expv != op.value) fail($sformatf("%s committed value %h, expected %h", opname(op), op.value, expv));
+    end else if (m.is_mono(op.pa, op.nbytes())) begin
+      longint unsigned key;
+      key = op.pa | (longint'(t) << 62);
+      if (m.corr_last.exists(key) && op.value < m.corr_last[key])
+        fail($sformatf("CoRR: %s read %0d after an older load of the thread read %0d", opname(op), op.value, m.corr_last[key]));
+      m.corr_last[key] = op.value;
+    end
+    void'(robq[t].pop_front());
+    op.committed = 1;
+    op.commit_cycle = cycle;
+    lq_occ[t]--;
+    lq_freed[t].push_back(cycle);
+    commits[t]++;
+    last_progress = cycle;
+    if (keep_log) committed_log.push_back(op);
+  endfunction
+
+  function void commit_store(tb_op op);
+    int t;
+    t = op.thr;
+    if (op.kind == K_ST && overlap(op.pa, op.nbytes(), trace_pa, 1))
+      $display("core trace %0d: commit %s pa %h data %h", cycle, opname(op), op.pa, op.data);
+    if (robq[t].size() == 0 || robq[t][0] != op) fail($sformatf("commit of %s out of order", opname(op)));
+    if (op.kind == K_ST) m.commit_store(op);
+    if (op.kind == K_FENCE) last_fence_commit[t] = cycle;
+    void'(robq[t].pop_front());
+    op.committed = 1;
+    op.commit_cycle = cycle;
+    sq_occ[t]--;
+    commits[t]++;
+    last_progress = cycle;
+    if (keep_log) committed_log.push_back(op);
+  endfunction
+
+  function void take_commit();
+    if (raw_commit_now) begin
+      raw_commit_now = 0;
+      return;
+    end
+    if (d_cmt_ld_valid[1] && s_cmt_ld_ready[1] && d_cmt_ld_valid[0] && !s_cmt_ld_ready[0] && d_cmt_ld_thread[0] == d_cmt_ld_thread[1])
+      fail("load commit slot 1 accepted without slot 0 of the same thread");
+    for (int s = 0; s < 2; s++)
+      if (d_cmt_ld_valid[s] && s_cmt_ld_ready[s]) commit_load(cmt_slot[s]);
+    if (d_cmt_st_valid && s_cmt_st_ready) commit_store(cmt_slot[2]);
+  endfunction
+
+  // ISSUE
+  function tb_pend make_pend(tb_op op, int p, bit is_store);
+    tb_pend r;
+    longint unsigned pa;
+    int e;
+    r = new();
+    r.op = op;
+    r.inc = op.inc;
+    r.issue_cycle = cycle;
+    r.pipe = p;
+    r.due = cycle + (is_store ? 3 : 4);
+    e = m.translate(op.thr, op.va, is_store, pa);
+    if (e < 0) op.pa = pa;
+    r.tlb_ok = sv39(op.thr);
+    if (crosses(op.va, op.size)) r.exp_exc = LW_EXC_MISALIGN;
+    else if (e >= 0) begin
+      r.exp_exc = e;
+      r.fault_tlb_ok = sv39(op.thr);
+    end
+    if (is_store) return r;
+    for (int i = 0; i < robq[op.thr].size(); i++) begin
+      tb_op o;
+      o = robq[op.thr][i];
+      if (o == op) break;
+      if (o.kind == K_FENCE) r.order_must = 1;
+      if ((o.kind == K_LR || o.kind == K_SC || o.kind == K_AMO) && !o.atomic_done) begin
+        if (o.atomic_issued) r.order_may = 1;
+        else r.order_must = 1;
+      end
+      if (o.kind == K_ST && !o.excepted && overlap(o.pa, o.nbytes(), op.pa, op.nbytes())) r.fwd_store = o;
+    end
+    if (last_fence_commit[op.thr] >= cycle - 2 || last_atomic_done[op.thr] >= cycle - 2) r.order_may = 1;
+    if (r.fwd_store != null) begin
+      r.fwd_ok = 1;
+      if (r.fwd_store.addr_done && r.fwd_store.addr_cycle < cycle - 2 && r.exp_exc < 0) begin
+        if (r.fwd_store.pa <= op.pa && r.fwd_store.pa + longint'(r.fwd_store.nbytes()) >= op.pa + longint'(op.nbytes())) r.fwd_must = 1;
+        else r.fwd_must = 2;
+      end
+    end else begin
+      for (int b = 0; b < op.nbytes(); b++)
+        if ((op.thr ? m.last1.exists(op.pa + longint'(b)) : m.last0.exists(op.pa + longint'(b)))) r.fwd_ok = 1;
+    end
+    return r;
+  endfunction
+
+  function void take_issue();
+    for (int p = 0; p < 2; p++) begin
+      if (!d_iss_ld_valid[p] || !s_iss_ld_ready[p]) continue;
+      if (iss_slot[p] == null) begin
+        tb_pend r;
+        r = new();
+        r.none = 1;
+        r.due = cycle + 4;
+        r.issue_cycle = cycle;
+        lpend[p].push_back(r);
+        raw_issue_v = 0;
+        continue;
+      end
+      begin
+        tb_op op;
+        op = iss_slot[p];
+        op.in_pipe = 1;
+        op.want_issue = 0;
+        if (op.first_issue < 0) op.first_issue = cycle;
+        op.last_issue = cycle;
+        op.issues++;
+        lpend[p].push_back(make_pend(op, p, 0));
+      end
+    end
+    if (d_st_iss_valid && s_st_iss_ready) begin
+      tb_op op;
+      op = st_slot;
+      op.in_pipe = 1;
+      op.want_issue = 0;
+      if (op.first_issue < 0) op.first_issue = cycle;
+      op.last_issue = cycle;
+      op.issues++;
+      if (op.kind != K_ST) op.atomic_issued = 1;
+      spend.push_back(make_pend(op, 0, 1));
+    end
+  endfunction
+
+  function void take_sfence();
+    if (d_sfence_valid && s_sfence_ready) begin
+      tb_sfence f;
+      f = sf_q.pop_front();
+      f.done = 1;
+      f.done_cycle = cycle;
+    end
+  endfunction
+
+  // FLUSH
+  function void do_flush(int t, int frob, bit trap);
+    int idx, first_ld, first_st;
+    tb_op sq_ops[$];
+    tb_op re[$];
+    idx = robq[t].size();
+    for (int i = 0; i < robq[t].size(); i++) if (!rob_older(robq[t][i].rob, frob)) begin idx = i; break; end
+    while (robq[t].size() > idx) sq_ops.push_front(robq[t].pop_back());
+    first_ld = -1;
+    first_st = -1;
+    foreach (sq_ops[i]) begin
+      tb_op op;
+      tb_squashed h;
+      bit dropped;
+      op = sq_ops[i];
+      h = new();
+      h.thr = t; h.is_ld = (op.kind == K_LD); h.lq = op.lq; h.sq = op.sq; h.rob = op.rob; h.cycle = cycle;
+      hist.push_back(h);
+      if (op.kind == K_LD) begin
+        lq_occ[t]--;
+        lq_freed[t].push_back(cycle);
+        if (first_ld < 0) first_ld = op.lq;
+      end else begin
+        sq_occ[t]--;
+        if (first_st < 0) first_st = op.sq;
+        if (op.atomic_issued) fail($sformatf("testbench flushed issued atomic %s", opname(op)));
+      end
+      for (int p = 0; p < 2; p++) for (int j = 0; j < lpend[p].size(); j++) if (lpend[p][j].op == op && lpend[p][j].inc == op.inc) lpend[p][j].squashed_at = cycle;
+      foreach (spend[j]) if (spend[j].op == op && spend[j].inc == op.inc) spend[j].squashed_at = cycle;
+      dropped = (trap && op.rob == frob && op.excepted) || drop_flushed[t];
+      op.inc++;
+      if (dropped) begin
+        op.in_pipe = 0;
+        op.wait_late = 0;
+      end else begin
+        op.clear();
+        re.push_back(op);
+      end
+    end
+    while (hist.size() > 512) void'(hist.pop_front());
+    for (int i = re.size() - 1; i >= 0; i--) prog[t].push_front(re[i]);
+    if (first_ld >= 0) next_lq[t] = first_ld;
+    if (first_st >= 0) next_sq[t] = first_st;
+    next_rob[t] = (frob + 1) & 255;
+    for (int i = st_log.size() - 1; i >= 0; i--)
+      if (st_log[i].thr == t && !rob_older(st_log[i].rob, frob)) st_log.delete(i);
+    flush_count[t]++;
+  endfunction
+
+  // DRIVE NEXT CYCLE
+  function void drive();
+    int ft, first;
+    idle_pins();
+    flushing[0] = 0;
+    flushing[1] = 0;
+    plan_flush();
+    ft = -1;
+    first = rnd(2);
+    if (!hold_flush)
+      for (int k = 0; k < 2; k++) begin
+        int t;
+        t = k ^ first;
+        if (freq_v[t] && freq_at[t] <= cycle + 1) begin
+          ft = t;
+          break;
+        end
+      end
+    if (ft >= 0) begin
+      d_flush_valid = 1;
+      d_flush_thread = ft;
+      d_flush_rob = freq_rob[ft];
+      cur_flush_trap = freq_trap[ft];
+      flushing[ft] = 1;
+      freq_v[ft] = 0;
+    end
+    drive_dispatch();
+    drive_issue();
+    drive_commit();
+    drive_sfence();
+  endfunction
+
+  function void plan_flush();
+    for (int t = 0; t < 2; t++) begin
+      if (robq[t].size() > 0 && robq[t][0].excepted) begin
+        if (!freq_v[t] || freq_rob[t] != robq[t][0].rob) begin
+          freq_v[t] = 1;
+          freq_rob[t] = robq[t][0].rob;
+          freq_at[t] = cycle;
+          freq_trap[t] = 1;
+        end
+      end
+    end
+    if (flush_pm > 0 && rnd(1000) < flush_pm) begin
+      int t, lo, idx;
+      t = rnd(2);
+      if (robq[t].size() > 1 && !freq_v[t]) begin
+        lo = robq[t][0].atomic_issued ? 1 : 0;
+        idx = lo + rnd(robq[t].size() - lo);
+        freq_v[t] = 1;
+        freq_rob[t] = robq[t][idx].rob;
+        freq_at[t] = cycle;
+        freq_trap[t] = 0;
+      end
+    end
+  endfunction
+
+  function int st_op_code(kind_e k);
+    case (k)
+      K_FENCE: return LW_SOP_FENCE;
+      K_LR: return LW_SOP_LR;
+      K_SC: return LW_SOP_SC;
+      K_AMO: return LW_SOP_AMO;
+      default: return LW_SOP_STORE;
+    endcase
+  endfunction
+
+  function void drive_dispatch();
+    int ld_used, first;
+    bit st_used;
+    ld_used = 0;
+    st_used = 0;
+    first = rnd(2);
+    for (int t = 0; t < 2; t++) disp_list[t].delete();
+    for (int k = 0; k < 2; k++) begin
+      int t, rb, st_before;
+      tb_op lds[$];
+      tb_op so;
+      t = k ^ first;
+      if (!auto_dispatch[t] || flushing[t] || prog[t].size() == 0) continue;
+      if (rnd(100) >= disp_pct[t]) continue;
+      so = null;
+      st_before = 0;
+      rb = next_rob[t];
+      for (int i = 0; i < prog[t].size(); i++) begin
+        tb_op op;
+        op = prog[t][i];
+        if (robq[t].size() + i >= max_inflight || robq[t].size() + i >= max_inflight_t[t]) break;
+        if (op.kind == K_LD) begin
+          if (ld_used + lds.size() >= 2) break;
+          lds.push_back(op);
+        end else begin
+          if (st_used || so != null) break;
+          so = op;
+          st_before = lds.size();
+        end
+        op.rob = rb;
+        rb = (rb + op.rob_delta) & 255;
+        disp_list[t].push_back(op);
+        if (!burst && rnd(8) == 0) break;
+      end
+      foreach (lds[j]) begin
+        int s;
+        s = ld_used + j;
+        d_disp_ld_valid[s] = 1;
+        d_disp_ld_thread[s] = t;
+        d_disp_ld_rob[s*8 +: 8] = lds[j].rob;
+        d_disp_ld_size[s*2 +: 2] = lds[j].size;
+        d_disp_ld_signed[s] = lds[j].sgn;
+        disp_slot[s] = lds[j];
+      end
+      if (so != null) begin
+        d_disp_st_valid = 1;
+        d_disp_st_thread = t;
+        d_disp_st_rob = so.rob;
+        d_disp_st_op = st_op_code(so.kind);
+        d_disp_st_amo_func = so.amo;
+        d_disp_st_size = so.size;
+        d_disp_st_pos = (st_before == 0) ? 0 : (st_before == lds.size()) ? 2 : 1;
+        disp_slot[2] = so;
+        st_used = 1;
+      end
+      ld_used += lds.size();
+    end
+  endfunction
+
+  function bit load_ready(tb_op op);
+    return op.kind == K_LD && !op.in_pipe && !op.has_value && !op.wait_late && !op.excepted && !op.reported &&
+           !op.committed && op.hold_until <= cycle;
+  endfunction
+
+  function void split_addr(longint unsigned va, output longint unsigned base, output bit [11:0] off);
+    int o;
+    o = (offset_mode == 1 || rnd(2) == 0) ? 0 : rnd(4096) - 2048;
+    off = o[11:0];
+    base = va - longint'(o);
+  endfunction
+
+  function void drive_issue();
+    for (int p = 0; p < 2; p++) begin
+      tb_op cands[$];
+      tb_op pick;
+      longint unsigned base;
+      bit [11:0] off;
+      if (raw_issue_v && raw_issue_pipe == p) begin
+        d_iss_ld_valid[p] = 1;
+        d_iss_ld_thread[p] = raw_issue_thr;
+        d_iss_ld_lq_idx[p*5 +: 5] = raw_issue_lq;
+        d_iss_ld_base[p*64 +: 64] = PRIV_BASE0;
+        d_iss_ld_offset[p*12 +: 12] = 0;
+        iss_slot[p] = null;
+        continue;
+      end
+      for (int t = 0; t < 2; t++) begin
+        if (flushing[t] || ((pipe_mask[t] >> p) & 1) == 0) continue;
+        if (auto_issue[t] && rnd(100) >= issue_pct[t]) continue;
+        for (int i = 0; i < robq[t].size(); i++) begin
+          tb_op op;
+          op = robq[t][i];
+          if (!load_ready(op) || op == iss_slot[0]) continue;
+          if (!auto_issue[t]) begin
+            if (!op.want_issue || (op.want_pipe >= 0 && op.want_pipe != p)) continue;
+          end else if (op.pipe_pref >= 0 && op.pipe_pref != p) continue;
+          cands.push_back(op);
+          if (oldest_first || !auto_issue[t]) break;
+        end
+      end
+      if (cands.size() == 0) continue;
+      pick = cands[rnd(cands.size())];
+      split_addr(pick.va, base, off);
+      d_iss_ld_valid[p] = 1;
+      d_iss_ld_thread[p] = pick.thr;
+      d_iss_ld_lq_idx[p*5 +: 5] = pick.lq;
+      d_iss_ld_base[p*64 +: 64] = base;
+      d_iss_ld_offset[p*12 +: 12] = off;
+      iss_slot[p] = pick;
+    end
+    begin
+      tb_op cands[$];
+      tb_op pick;
+      longint unsigned base;
+      bit [11:0] off;
+      for (int t = 0; t < 2; t++) begin
+        if (flushing[t]) continue;
+        if (auto_issue[t] && rnd(100) >= issue_pct[t]) continue;
+        for (int i = 0; i < robq[t].size(); i++) begin
+          tb_op op;
+          op = robq[t][i];
+          if (op.in_pipe || op.excepted || op.hold_until > cycle) continue;
+          if (op.kind == K_ST) begin
+            if (op.addr_done) continue;
+          end else if (op.kind == K_LR || op.kind == K_SC || op.kind == K_AMO) begin
+            if (i != 0 || op.atomic_issued) continue;
+          end else continue;
+          if (!auto_issue[t] && !op.want_issue) continue;
+          cands.push_back(op);
+          if (oldest_first || !auto_issue[t]) break;
+        end
+      end
+      if (cands.size() > 0) begin
+        pick = cands[rnd(cands.size())];
+        split_addr(pick.va, base, off);
+        d_st_iss_valid = 1;
+        d_st_iss_thread = pick.thr;
+        d_st_iss_sq_idx = pick.sq;
+        d_st_iss_base = base;
+        d_st_iss_offset = off;
+        d_st_iss_data = pick.data;
+        st_slot = pick;
+      end
+    end
+  endfunction
+
+  function void drive_commit();
+    int ld_used, first;
+    bit st_used;
+    if (raw_commit_v) begin
+      d_cmt_ld_valid[0] = 1;
+      d_cmt_ld_thread[0] = raw_commit_thr;
+      d_cmt_ld_lq_idx[4:0] = raw_commit_lq;
+      raw_commit_v = 0;
+      raw_commit_now = 1;
+      return;
+    end
+    ld_used = 0;
+    st_used = 0;
+    first = rnd(2);
+    for (int k = 0; k < 2; k++) begin
+      int t;
+      tb_op h;
+      t = k ^ first;
+      if (!auto_commit[t] || flushing[t] || robq[t].size() == 0) continue;
+      if (rnd(100) >= commit_pct[t]) continue;
+      h = robq[t][0];
+      if (h.excepted) continue;
+      if (h.kind == K_LD) begin
+        if (!h.has_value || h.reported || ld_used >= 2) continue;
+        d_cmt_ld_valid[ld_used] = 1;
+        d_cmt_ld_thread[ld_used] = t;
+        d_cmt_ld_lq_idx[ld_used*5 +: 5] = h.lq;
+        cmt_slot[ld_used] = h;
+        ld_used++;
+        if (ld_used == 1 && robq[t].size() > 1 && (burst || rnd(4) != 0)) begin
+          tb_op h2;
+          h2 = robq[t][1];
+          if (h2.kind == K_LD && h2.has_value && !h2.reported && !h2.excepted) begin
+            d_cmt_ld_valid[1] = 1;
+            d_cmt_ld_thread[1] = t;
+            d_cmt_ld_lq_idx[9:5] = h2.lq;
+            cmt_slot[1] = h2;
+            ld_used = 2;
+          end
+        end
+      end else begin
+        bit ready;
+        if (st_used) continue;
+        case (h.kind)
+          K_ST: ready = h.addr_done;
+          K_FENCE: ready = 1;
+          default: ready = h.atomic_done;
+        endcase
+        if (!ready) continue;
+        d_cmt_st_valid = 1;
+        d_cmt_st_thread = t;
+        d_cmt_st_sq_idx = h.sq;
+        cmt_slot[2] = h;
+        st_used = 1;
+      end
+    end
+  endfunction
+
+  function void drive_sfence();
+    if (sf_q.size() == 0) return;
+    d_sfence_valid = 1;
+    d_sfence_thread = sf_q[0].thr;
+    d_sfence_asid_valid = sf_q[0].asid_valid;
+    d_sfence_asid = sf_q[0].asid;
+    d_sfence_va_valid = sf_q[0].va_valid;
+    d_sfence_va = sf_q[0].va;
+  endfunction
+endclass
