@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 15
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . lw_csb.v fv_csb.sv --top fv_csb
+prep -top fv_csb
+memory_map
+opt -fast
+
+[files]
+build/formal/rtl/lw_defs.vh
+build/formal/rtl/lw_csb.v
+dv/formal/fv_csb.sv

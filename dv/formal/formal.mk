@@ -1,0 +1,17 @@
+# FORMAL PROOFS
+# Each proof runs in its own folder under build/formal. Anything but PASS fails the
+# target, except a FAIL that dv/expected_fail.txt lists as formal_<proof>.
+FORMAL_BUILD   := build/formal
+FORMAL_TIMEOUT := 300
+FORMAL_JOBS    ?= 3
+
+.PHONY: formal formal-mutants
+
+formal:
+	python3 dv/formal/run_formal.py prove --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
+	  --jobs $(FORMAL_JOBS) $(if $(PROOFS),--only $(PROOFS))
+
+# Deliberate test bugs from dv/formal/mutants.txt. Every one must make its proof fail.
+formal-mutants:
+	python3 dv/formal/run_formal.py mutants --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT) \
+	  --jobs $(FORMAL_JOBS) $(if $(MUTANTS),--only $(MUTANTS))

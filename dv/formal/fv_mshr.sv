@@ -1,0 +1,346 @@
+module fv_mshr #(
+    parameter MSHRS = 4,
+    parameter TARGETS = 2,
+    parameter FILL_BUFFERS = 2,
+    parameter WBB_ENTRIES = 2,
+    parameter LQ_IDX_W = 2,
+    parameter SQ_IDX_W = 2,
+    parameter CSB_IDX_W = 2,
+    parameter MSHR_IDX_W = 2,
+    parameter ROB_W = 4,
+    parameter PA_W = 12,
+    parameter SET_W = 2,
+    parameter LINE_W = PA_W - 6,
+    parameter TAG_W = LINE_W - SET_W,
+    parameter SRC_W = 2,
+    parameter CNT_W = MSHR_IDX_W + 1
+) (
+    input logic clk,
+    input logic [1:0] req_valid_s3,
+    input logic [1:0] req_alloc_s3,
+    input logic [1:0] req_thread_s3,
+    input logic [2*LQ_IDX_W-1:0] req_lq_idx_s3,
+    input logic [2*ROB_W-1:0] req_rob_s3,
+    input logic [2*PA_W-1:0] req_pa_s3,
+    input logic [3:0] req_size_s3,
+    input logic [1:0] req_signed_s3,
+    input logic sm_req_valid,
+    input logic sm_req_thread,
+    input logic [CSB_IDX_W-1:0] sm_req_idx,
+    input logic [LINE_W-1:0] sm_req_line,
+    input logic sm_req_upgrade,
+    input logic [2:0] sm_req_way,
+    input logic sm_done_valid,
+    input logic [CSB_IDX_W-1:0] sm_done_idx,
+    input logic [LINE_W-1:0] line_chk_line,
+    input logic vic_gnt,
+    input logic [2:0] vic_way,
+    input logic vic_settled_valid,
+    input logic [MSHR_IDX_W-1:0] vic_settled_mshr,
+    input logic [WBB_ENTRIES-1:0] wbb_valid,
+    input logic [WBB_ENTRIES*LINE_W-1:0] wbb_line,
+    input logic acq_ready,
+    input logic gnt_valid,
+    input logic [1:0] gnt_op,
+    input logic [1:0] gnt_param,
+    input logic [SRC_W-1:0] gnt_source,
+    input logic gnt_beat,
+    input logic [255:0] gnt_data,
+    input logic gack_ready,
+    input logic [7:0] bg_gnt,
+    input logic flush_valid,
+    input logic flush_thread,
+    input logic [ROB_W-1:0] flush_rob,
+    input logic [3:0] mshr_floor,
+    input logic pick_thread,
+    input logic [LQ_IDX_W-1:0] pick_lq
+);
+
+
+  localparam [1:0] ACQ_UPGRADE = 2'd2;
+  localparam [1:0] GNT_DATA = 2'd0;
+  localparam [1:0] GNT_GRANT = 2'd1;
+  localparam [1:0] MK_TARGET = 2'd1;
+  localparam [1:0] MK_REFUSED = 2'd2;
+
+  function automatic logic flushed(logic [ROB_W-1:0] rob, logic [ROB_W-1:0] from);
+    if (rob[ROB_W-1] == from[ROB_W-1]) return rob[ROB_W-2:0] >= from[ROB_W-2:0];
+    return rob[ROB_W-2:0] < from[ROB_W-2:0];
+  endfunction
+
+  // RESET
+  logic rst_n = 1'b0;
+  always @(posedge clk) rst_n <= 1'b1;
+
+
+  // OUTPUTS
+  logic [1:0] rsp_valid_s4;
+  logic [3:0] rsp_kind_s4;
+  logic [127:0] rsp_data_s4;
+  logic sm_req_ready;
+  logic sm_fill_valid;
+  logic [CSB_IDX_W-1:0] sm_fill_idx;
+  logic [2:0] sm_fill_way;
+  logic line_chk_busy;
+  logic vic_req_valid;
+  logic [MSHR_IDX_W-1:0] vic_req_mshr;
+  logic vic_req_thread;
+  logic [SET_W-1:0] vic_req_set;
+  logic [MSHRS-1:0] rsv_valid;
+  logic [MSHRS*SET_W-1:0] rsv_set;
+  logic [MSHRS*3-1:0] rsv_way;
+  logic acq_valid;
+  logic [1:0] acq_op;
+  logic [PA_W-1:0] acq_addr;
+  logic [SRC_W-1:0] acq_source;
+  logic gnt_ready;
+  logic gack_valid;
+  logic [PA_W-1:0] gack_addr;
+  logic [SRC_W-1:0] gack_source;
+  logic inst_valid;
+  logic [SET_W-1:0] inst_set;
+  logic [2:0] inst_way;
+  logic [TAG_W-1:0] inst_tag;
+  logic [1:0] inst_state;
+  logic touch_valid;
+  logic [SET_W-1:0] touch_set;
+  logic [2:0] touch_way;
+  logic bg_req;
+  logic bg_write;
+  logic bg_thread;
+  logic [7:0] bg_mask;
+  logic [SET_W-1:0] bg_set;
+  logic [2:0] bg_way;
+  logic [511:0] bg_wdata;
+  logic late_valid;
+  logic late_kind;
+  logic late_thread;
+  logic [ROB_W-1:0] late_rob;
+  logic [LQ_IDX_W-1:0] late_lq_idx;
+  logic [SQ_IDX_W-1:0] late_sq_idx;
+  logic [63:0] late_data;
+  logic [2*CNT_W-1:0] occ;
+  logic err;
+
+  lw_mshr #(
+      .MSHRS       (MSHRS),
+      .TARGETS     (TARGETS),
+      .FILL_BUFFERS(FILL_BUFFERS),
+      .WBB_ENTRIES (WBB_ENTRIES),
+      .LQ_IDX_W    (LQ_IDX_W),
+      .SQ_IDX_W    (SQ_IDX_W),
+      .CSB_IDX_W   (CSB_IDX_W),
+      .MSHR_IDX_W  (MSHR_IDX_W),
+      .ROB_W       (ROB_W),
+      .PA_W        (PA_W),
+      .SET_W       (SET_W),
+      .TAG_W       (TAG_W),
+      .LINE_W      (LINE_W),
+      .SRC_W       (SRC_W)
+  ) dut (
+      .*
+  );
+
+  // CONSTANT INPUTS
+  logic [3:0] floor_seen;
+  logic pick_thread_seen;
+  logic [LQ_IDX_W-1:0] pick_lq_seen;
+  always @(posedge clk) begin
+    floor_seen <= mshr_floor;
+    pick_thread_seen <= pick_thread;
+    pick_lq_seen <= pick_lq;
+  end
+  always @*
+    if (rst_n)
+      assume (mshr_floor == floor_seen && pick_thread == pick_thread_seen && pick_lq == pick_lq_seen);
+
+  // L2 AND VICTIM ENVIRONMENT
+  logic [MSHRS-1:0] acq_out;  // acquire sent, grant not yet begun
+  logic [1:0] acq_out_op[MSHRS];
+  logic gnt_mid;
+  logic [SRC_W-1:0] gnt_mid_src;
+  logic gnt_mid_beat;
+  logic [MSHRS-1:0] settle_due;
+  logic [(1<<CSB_IDX_W)-1:0] sm_open;
+  logic [(1<<CSB_IDX_W)-1:0] sm_filled;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acq_out <= '0;
+      gnt_mid <= 1'b0;
+      settle_due <= '0;
+      sm_open <= '0;
+      sm_filled <= '0;
+    end else begin
+      if (acq_valid && acq_ready) begin
+        acq_out[acq_source] <= 1'b1;
+        acq_out_op[acq_source] <= acq_op;
+      end
+      if (gnt_valid && gnt_ready) begin
+        if (!gnt_mid) acq_out[gnt_source] <= 1'b0;
+        gnt_mid <= !gnt_mid && gnt_op == GNT_DATA;
+        gnt_mid_src <= gnt_source;
+        gnt_mid_beat <= gnt_beat;
+      end
+      if (vic_req_valid && vic_gnt) settle_due[vic_req_mshr] <= 1'b1;
+      if (vic_settled_valid) settle_due[vic_settled_mshr] <= 1'b0;
+      if (sm_req_valid && sm_req_ready) sm_open[sm_req_idx] <= 1'b1;
+      if (sm_fill_valid) sm_filled[sm_fill_idx] <= 1'b1;
+      if (sm_done_valid) begin
+        sm_open[sm_done_idx]   <= 1'b0;
+        sm_filled[sm_done_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always @* begin
+    if (gnt_valid && !gnt_mid) begin
+      assume (acq_out[gnt_source]);
+      if (acq_out_op[gnt_source] == ACQ_UPGRADE) assume (gnt_op == GNT_GRANT);
+      else assume (gnt_op == GNT_DATA);
+    end
+    if (gnt_valid && gnt_mid)
+      assume (gnt_op == GNT_DATA && gnt_source == gnt_mid_src && gnt_beat != gnt_mid_beat);
+    if (gnt_mid) assume (gnt_valid);
+    if (vic_gnt) assume (vic_req_valid);
+    if (vic_settled_valid) assume (settle_due[vic_settled_mshr]);
+    if (sm_req_valid) assume (!sm_open[sm_req_idx]);
+    if (sm_done_valid)
+      assume (sm_filled[sm_done_idx] && !(sm_fill_valid && sm_fill_idx == sm_done_idx));
+  end
+
+  // LOAD REQUESTS
+  // Requests stay inside one line and carry distinct LQ tags, as the pipes send them.
+  always @* begin
+    for (int p = 0; p < 2; p++) begin
+      assume ({1'b0, req_pa_s3[p*PA_W+:6]} + (7'd1 << req_size_s3[p*2+:2]) <= 7'd64);
+    end
+    if (req_valid_s3 == 2'b11 && req_thread_s3[0] == req_thread_s3[1])
+      assume (req_lq_idx_s3[0+:LQ_IDX_W] != req_lq_idx_s3[LQ_IDX_W+:LQ_IDX_W]);
+  end
+
+  // LINE VIEW
+  function automatic logic line_held(logic [LINE_W-1:0] line);
+    line_held = 1'b0;
+    for (int m = 0; m < MSHRS; m++)
+      if (dut.mshr_valid[m] && dut.mshr_line[m*LINE_W+:LINE_W] == line) line_held = 1'b1;
+    for (int f = 0; f < FILL_BUFFERS; f++)
+      if (dut.fb_valid[f] && dut.fb_line[f*LINE_W+:LINE_W] == line) line_held = 1'b1;
+  endfunction
+
+`ifdef FV_UNIQUE
+  // UNIQUE LINES
+  always @* begin
+    if (rst_n) begin
+      for (int a = 0; a < MSHRS; a++)
+        for (int b = a + 1; b < MSHRS; b++)
+          assert (!(dut.mshr_valid[a] && dut.mshr_valid[b] &&
+                    dut.mshr_line[a*LINE_W+:LINE_W] == dut.mshr_line[b*LINE_W+:LINE_W]));
+    end
+  end
+`endif
+
+`ifdef FV_TARGET
+  // GHOST TARGET
+  wire g_thread = pick_thread;
+  wire [LQ_IDX_W-1:0] g_lq = pick_lq;
+  logic [1:0] s4_tag;
+  logic [2*ROB_W-1:0] s4_rob;
+  logic [2*LINE_W-1:0] s4_line;
+  logic [1:0] s4_dead;
+  logic pending;
+  logic [ROB_W-1:0] g_rob;
+  logic [LINE_W-1:0] g_line;
+  logic [1:0] tag_s3;
+  logic g_flush;
+
+  always @* begin
+    for (int p = 0; p < 2; p++)
+      tag_s3[p] = req_valid_s3[p] && req_thread_s3[p] == g_thread &&
+                  req_lq_idx_s3[p*LQ_IDX_W+:LQ_IDX_W] == g_lq;
+    g_flush = flush_valid && flush_thread == g_thread && flushed(g_rob, flush_rob);
+  end
+
+  // The core issues no load again while its miss is outstanding.
+  always @* if (rst_n && (pending || s4_tag != 2'b00)) assume (tag_s3 == 2'b00);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s4_tag  <= 2'b00;
+      pending <= 1'b0;
+    end else begin
+      s4_tag  <= tag_s3;
+      s4_rob  <= req_rob_s3;
+      s4_line <= {req_pa_s3[PA_W+6+:LINE_W], req_pa_s3[6+:LINE_W]};
+      for (int p = 0; p < 2; p++)
+        s4_dead[p] <= flush_valid && flush_thread == g_thread &&
+                      flushed(req_rob_s3[p*ROB_W+:ROB_W], flush_rob);
+      if (late_valid && late_thread == g_thread && late_lq_idx == g_lq) pending <= 1'b0;
+      if (g_flush) pending <= 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        if (s4_tag[p] && rsp_valid_s4[p] && rsp_kind_s4[p*2+:2] == MK_TARGET && !s4_dead[p] &&
+            !(flush_valid && flush_thread == g_thread &&
+              flushed(s4_rob[p*ROB_W+:ROB_W], flush_rob))) begin
+          pending <= 1'b1;
+          g_rob   <= s4_rob[p*ROB_W+:ROB_W];
+          g_line  <= s4_line[p*LINE_W+:LINE_W];
+        end
+      end
+    end
+  end
+
+  // ANSWERED ONCE, BEFORE ITS GRANTACK
+  always @* begin
+    if (rst_n) begin
+      if (late_valid && late_thread == g_thread && late_lq_idx == g_lq)
+        assert (pending && late_rob == g_rob);
+      if (gack_valid && gack_addr[PA_W-1:6] == g_line) assert (!pending);
+    end
+  end
+`endif
+
+`ifdef FV_FLOOR
+  // FLOOR
+  logic [CNT_W-1:0] floor_eff;
+  logic [CNT_W:0] mine[2];
+  logic [1:0] below;
+  logic [1:0] below_s4;
+  logic [CNT_W:0] sm_mine;
+
+  always @* begin
+    floor_eff = (mshr_floor > 4'd8) ? CNT_W'(8) : CNT_W'(mshr_floor);
+    if (floor_eff > CNT_W'(MSHRS / 2)) floor_eff = CNT_W'(MSHRS / 2);
+    for (int p = 0; p < 2; p++) begin
+      mine[p] = {1'b0, occ[req_thread_s3[p]*CNT_W+:CNT_W]};
+      if (p == 1 && req_valid_s3[0] && req_alloc_s3[0] && req_thread_s3[0] == req_thread_s3[1])
+        mine[p] = mine[p] + 1'b1;
+      below[p] = req_valid_s3[p] && req_alloc_s3[p] && !line_held(req_pa_s3[p*PA_W+6+:LINE_W]) &&
+                 mine[p] < {1'b0, floor_eff} &&
+                 !(p == 1 && req_valid_s3[0] && req_pa_s3[PA_W+6+:LINE_W] == req_pa_s3[6+:LINE_W]);
+    end
+    sm_mine = {1'b0, occ[sm_req_thread*CNT_W+:CNT_W]};
+    for (int p = 0; p < 2; p++)
+      if (dut.u_alloc.al_valid[p] && dut.u_alloc.al_thread[p] == sm_req_thread)
+        sm_mine = sm_mine + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) below_s4 <= 2'b00;
+    else below_s4 <= below;
+  end
+
+  always @* begin
+    if (rst_n) begin
+      for (int p = 0; p < 2; p++)
+        if (below_s4[p]) assert (rsp_kind_s4[p*2+:2] != MK_REFUSED);
+`ifdef FV_FLOOR_STORE
+      if (sm_req_valid && !line_held(sm_req_line) && sm_mine < {1'b0, floor_eff} &&
+          !(dut.u_alloc.al_valid[0] && req_pa_s3[6+:LINE_W] == sm_req_line) &&
+          !(dut.u_alloc.al_valid[1] && req_pa_s3[PA_W+6+:LINE_W] == sm_req_line))
+        assert (sm_req_ready);
+`endif
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,23 @@
+[options]
+mode bmc
+depth 10
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . lw_lsq_ctrl.v lw_lq.v lw_lq_search.v lw_sq.v lw_sq_fwd.v lw_st_pipe.v lw_lsq.v fv_lsq.sv --top fv_lsq
+prep -top fv_lsq
+memory_map
+opt -fast
+
+[files]
+build/formal/rtl/lw_defs.vh
+build/formal/rtl/lw_lsq_ctrl.v
+build/formal/rtl/lw_lq.v
+build/formal/rtl/lw_lq_search.v
+build/formal/rtl/lw_sq.v
+build/formal/rtl/lw_sq_fwd.v
+build/formal/rtl/lw_st_pipe.v
+build/formal/rtl/lw_lsq.v
+dv/formal/fv_lsq.sv
