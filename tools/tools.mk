@@ -1,6 +1,9 @@
 GATESYN ?= gatesyn
 POPPY   ?= poppy
 
+# The four-state simulator, for planted bugs that only an unknown value shows.
+FOUR_STATE_SIM := poppy
+
 REQUIRED_TOOLS += $(GATESYN)
 
 # ELABORATION CHECK
