@@ -29,7 +29,9 @@ module lw_evict_checker #(
     input logic [            1:0] wbb_open,
     input logic [    WBB_IDX_W:0] wbb_cnt_t0,
     input logic [    WBB_IDX_W:0] wbb_cnt_t1,
-    input logic [    WBB_IDX_W:0] wbb_free_cnt
+    input logic [    WBB_IDX_W:0] wbb_free_cnt,
+    input logic                   rel_active,
+    input logic [WBB_ENTRIES-1:0] rel_cand
 );
 
   // REFERENCE ELIGIBILITY
@@ -104,6 +106,11 @@ module lw_evict_checker #(
       {rel_beat, rel_source}
   ));
 
+  // RELEASE START
+  // A ready entry starts its ReleaseData in the next cycle whenever the sender is idle.
+  a_release_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) !rel_active && (|rel_cand) |=> rel_active);
+
 endmodule
 
 bind lw_evict lw_evict_checker #(
@@ -137,5 +144,7 @@ bind lw_evict lw_evict_checker #(
     .wbb_open      (evict_wbb_open),
     .wbb_cnt_t0    (u_wbb.wbb_cnt_t0),
     .wbb_cnt_t1    (u_wbb.wbb_cnt_t1),
-    .wbb_free_cnt  (u_wbb.wbb_free_cnt)
+    .wbb_free_cnt  (u_wbb.wbb_free_cnt),
+    .rel_active    (u_wbb.rel_active_q),
+    .rel_cand      (u_wbb.rel_cand)
 );

@@ -1045,6 +1045,32 @@ module tb_dtlb;
     lat_lo    = 1;
     lat_hi    = 10;
 
+    // FULL ARRAY CLEARED BY RESET
+    // Every entry is filled with a known page, so a valid bit that survives reset shows as a hit.
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    set_ctx(0, LW_SATP_SV39, 16'd7, LW_PRIV_S, 1'b0, 1'b0);
+    for (int p = 0; p < N; p++) begin
+      map(0, 0, 16'd7, 0, 64'h0000_0000_6000_0000 + 64'(p) * 64'h1000, 44'h0_0000_B000 + 44'(p), P_RWAD);
+      access (0, 1'b0, 64'h0000_0000_6000_0000 + 64'(p) * 64'h1000, tries);
+    end
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    for (int p = 0; p < N; p++) begin
+      bit             full_hit;
+      bit             full_exc;
+      logic [2:0]     full_cause;
+      logic [PA_W-1:0] full_pa;
+      lookup(0, 1'b0, 64'h0000_0000_6000_0000 + 64'(p) * 64'h1000, full_hit, full_exc, full_cause, full_pa);
+      if (full_hit) $fatal(1, "tb_dtlb: page %0d still translated after reset", p);
+      n_checks++;
+    end
+    repeat (40) @(negedge clk);
+
     // RESET WITH A WALK OUT
     set_ctx(0, LW_SATP_SV39, 16'd5, LW_PRIV_S, 1'b0, 1'b0);
     map(0, 0, 16'd5, 0, 64'h0000_0000_7800_0000, 44'h0_0000_A000, P_RWAD);

@@ -1521,6 +1521,20 @@ module tb_evict;
     wait_drained(500);
     $display("dirty victim: done");
 
+    // RELEASE ORDER WRAP: three releases move the round-robin start past entry 0, then a
+    // lone dirty victim must still be released.
+    evict_dirty(40, 1, 2, line, data);
+    evict_dirty(41, 2, 3, line, data);
+    evict_dirty(42, 3, 4, line, data);
+    wait_drained(2000);
+    prior = n_reldata;
+    evict_dirty(43, 4, 5, line, data);
+    for (int c = 0; c < 500 && n_reldata == prior; c++) tick();
+    if (n_reldata == prior) $fatal(1, "lone dirty victim not released after the release order wrapped");
+    if (last_rel_line != line) $fatal(1, "ReleaseData for the wrong line after the wrap");
+    wait_drained(500);
+    $display("release order wrap: done");
+
     // WRITE-BACK BUFFER SHARE, floor 4 then floor 2
     for (int f = 0; f < 2; f++) begin
       int grants_t0;

@@ -4,6 +4,7 @@ module tb_mshr;
 
   parameter int MSHRS = 16;
   parameter int TARGETS = 8;
+  parameter string NAME = "tb_mshr";
 
   localparam int FILL_BUFFERS = 4;
   localparam int WBB_ENTRIES = 8;
@@ -1495,7 +1496,7 @@ module tb_mshr;
         "tb_mshr: cases flush %0d floor %0d cap %0d fair %0d slot-full %0d GetM %0d Upgrade %0d probed %0d",
         cov_flush, cov_floor_only, cov_cap, cov_fair, cov_slot_full, cov_getm, cov_upgrade,
         cov_probed);
-    $display("PASS tb_mshr");
+    $display("PASS %s", NAME);
     $finish;
   end
 
