@@ -56,11 +56,12 @@ SIM_BUILD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --
 SIM_RUN = {obj}/V{top} +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COVER_RUN) {args}
 
 include tools/tools.mk
+include dv/formal/formal.mk
 
 export SIM_BUILD SIM_RUN JOBS
 
 test:
-	python3 scripts/run_tests.py --build $(BUILD)/test/$(SIM) $(if $(TESTS),--only $(TESTS))
+	python3 scripts/run_tests.py --build $(BUILD)/test/$(SIM) $(if $(TESTS),--only $(TESTS)) $(if $(RESULTS),--results $(RESULTS))
 
 # PROTOCOL MODELS
 MODELS := $(basename $(notdir $(wildcard dv/model/*.m)))
@@ -78,7 +79,7 @@ $(BUILD)/model/%.run: dv/model/%.m FORCE
 
 # MUTANTS
 mutants:
-	python3 scripts/mutants.py run
+	FOUR_STATE_SIM=$(FOUR_STATE_SIM) python3 scripts/mutants.py run $(MUTANTS)
 
 check-tools:
 	@missing=0; for tool in $(REQUIRED_TOOLS); do \

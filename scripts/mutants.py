@@ -10,6 +10,8 @@ import subprocess
 import sys
 
 TABLE = pathlib.Path("dv/mutants/table.tsv")
+RESOLVED = pathlib.Path("dv/mutants/resolved.tsv")
+MAX_WAIVED = 2
 WORK = pathlib.Path("build/mutants")
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that make mutants applies to a copy of the\n"
           "# tree under build/mutants/<id>/. No row is ever applied to the product files.\n"
@@ -172,12 +174,19 @@ def copy_tree(folder):
 
 
 def run_test(folder, test):
+    # A test named test@four-state runs on the four-state simulator, where an unknown value
+    # stays unknown instead of taking a random two-state value.
     results = folder / "results.tsv"
     environment = dict(os.environ, JOBS="1")
+    name, _, mode = test.partition("@")
+    if mode == "four-state":
+        command = ["make", "-s", "test", f"SIM={os.environ['FOUR_STATE_SIM']}", f"TESTS={name}",
+                   "BUILD=build/four-state", "RESULTS=results.tsv"]
+    else:
+        command = [sys.executable, "scripts/run_tests.py", "--build", "build/test", "--only", name,
+                   "--results", "results.tsv"]
     with open(folder / "mutant.log", "w") as log:
-        subprocess.run([sys.executable, "scripts/run_tests.py", "--build", "build/test", "--only", test,
-                        "--results", "results.tsv"], cwd=folder, env=environment, stdout=log,
-                       stderr=subprocess.STDOUT)
+        subprocess.run(command, cwd=folder, env=environment, stdout=log, stderr=subprocess.STDOUT)
     if not results.is_file():
         return "error"
     return results.read_text().split("\t")[1]
@@ -199,13 +208,49 @@ def apply(row, folder):
     return True
 
 
-def mutant(row):
+def read_resolved():
+    resolved = {}
+    if RESOLVED.is_file():
+        for line in RESOLVED.read_text().splitlines():
+            if line and not line.startswith("#"):
+                fields = line.split("\t")
+                resolved[fields[0]] = {"how": fields[1], "scope": fields[2], "reason": fields[3]}
+    return resolved
+
+
+def prove_equivalent(row, folder, scope):
+    # The scope names the unit files read together, so a signal that only differs where
+    # nothing reads it is judged at the unit's ports.
+    files = sorted(str(path.relative_to(folder)) for path in (folder / "rtl" / scope.split(":")[0]).glob("*.v"))
+    top = scope.split(":")[1]
+    proof = folder / "eqy"
+    proof.mkdir(exist_ok=True)
+    sections = []
+    for side, root in (("gold", pathlib.Path.cwd()), ("gate", folder.resolve())):
+        paths = " ".join(str(root / name) for name in files)
+        sections.append(f"[{side}]\nread_verilog -I{root / 'rtl/include'} {paths}\nprep -top {top}\n"
+                        "flatten\nopt_clean\n")
+    sections.append("[strategy simple]\nuse sat\ndepth 5\n")
+    (proof / "equivalence.eqy").write_text("\n".join(sections))
+    with open(proof / "eqy.log", "w") as log:
+        result = subprocess.run(["eqy", "-f", "equivalence.eqy"], cwd=proof, stdout=log,
+                                stderr=subprocess.STDOUT)
+    return "equivalent" if result.returncode == 0 else "not proved equivalent"
+
+
+def mutant(row, resolved):
     folder = WORK / row["id"]
     copy_tree(folder)
     if not apply(row, folder):
         return "gone"
     state = run_test(folder, row["test"])
-    return {"fail": "killed", "pass": "survived", "build": "no build", "timeout": "timed out"}.get(state, state)
+    state = {"fail": "killed", "pass": "survived", "build": "no build", "timeout": "timed out"}.get(state, state)
+    entry = resolved.get(row["id"])
+    if state == "survived" and entry and entry["how"] == "equivalent":
+        return prove_equivalent(row, folder, entry["scope"])
+    if state == "survived" and entry and entry["how"] == "waived":
+        return "waived"
+    return state
 
 
 def run(options):
@@ -214,6 +259,10 @@ def run(options):
     rows = [row for row in read_table() if not options.ids or row["id"] in options.ids]
     if not rows:
         sys.exit(f"error: no rows in {TABLE}")
+    resolved = read_resolved()
+    waived = [key for key, entry in resolved.items() if entry["how"] == "waived"]
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"error: {len(waived)} waived mutants, at most {MAX_WAIVED} allowed")
     jobs = int(os.environ.get("JOBS") or os.cpu_count())
 
     # BASELINE
@@ -225,7 +274,8 @@ def run(options):
 
     states = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        pending = {pool.submit(mutant, row): row["id"] for row in rows if baseline[row["test"]] == "pass"}
+        pending = {pool.submit(mutant, row, resolved): row["id"] for row in rows
+                   if baseline[row["test"]] == "pass"}
         for future in concurrent.futures.as_completed(pending):
             states[pending[future]] = future.result()
 
@@ -235,8 +285,9 @@ def run(options):
         counts[state.split(" (")[0]] = counts.get(state.split(" (")[0], 0) + 1
         print(f"{row['id']}\t{state}\t{row['test']}\t{row['file']}:{row['line']}\t{row['operator']}")
     print(", ".join(f"{value} {key}" for key, value in sorted(counts.items())))
-    print(f"{counts.get('killed', 0)} killed, {len(rows) - counts.get('killed', 0)} not killed")
-    return 0 if counts.get("killed", 0) == len(rows) else 1
+    settled = counts.get("killed", 0) + counts.get("equivalent", 0) + counts.get("waived", 0)
+    print(f"{settled} killed, proved equivalent or waived, {len(rows) - settled} open")
+    return 0 if settled == len(rows) else 1
 
 
 def main():
