@@ -217,6 +217,11 @@ writes full words directly and partial words by read, merge and write through
 background client 1, sets M through ``stw[1]``, notifies the other thread's LQ
 (``ntf``, source 2) and frees the entry. In S or I it makes a store miss.
 
+The pin is held from the lookup to the last write of the entry. The atomics unit,
+which is not built yet, must lock a line only while no drain pin covers it, and a drain
+must not start on a locked line. Otherwise a partial-word read, merge and write by one
+thread can put back old bytes over the other thread's AMO result.
+
 Victim choice and write-back
 ----------------------------
 
