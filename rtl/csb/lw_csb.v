@@ -350,9 +350,21 @@ module lw_csb #(
 
   // The pin is driven in the result cycle itself so that a victim choice in that cycle already
   // skips the way. E goes to M at the same time, which keeps a later probe lookup from seeing E.
-  assign pin_valid = rsp_take || dr_pin_q;
+  // A line in S is pinned from the result until its Upgrade is offered, because a silent eviction
+  // before the MSHR reserves the way would let the Grant install M over another line's data. While
+  // the probe engine pins the way it keeps victims off, and the drain stays off its state write.
+  wire rsp_shared;
+  wire upgrade_probe_pinned;
+  wire upgrade_pin;
+
+  assign rsp_shared = (dr_state_q == DR_RESULT) && mnt_rsp_valid && mnt_rsp_hit &&
+                      (mnt_rsp_state == LW_ST_S) && !rsp_probe_pinned;
+  assign upgrade_probe_pinned = probe_pin_valid && (probe_pin_set == dr_line_q[SET_W-1:0]) &&
+                                (probe_pin_way == dr_way_q);
+  assign upgrade_pin = (dr_state_q == DR_MISS) && dr_upgrade_q && !upgrade_probe_pinned;
+  assign pin_valid = rsp_take || rsp_shared || upgrade_pin || dr_pin_q;
   assign pin_set = dr_line_q[SET_W-1:0];
-  assign pin_way = rsp_take ? mnt_rsp_way : dr_way_q;
+  assign pin_way = (rsp_take || rsp_shared) ? mnt_rsp_way : dr_way_q;
 
   assign stw_valid = rsp_take && (mnt_rsp_state == LW_ST_E);
   assign stw_set = dr_line_q[SET_W-1:0];

@@ -61,10 +61,11 @@ module lw_fill_buffer #(
     output reg  [            FB_IDX_W-1:0] fb_free_idx,
 
     // RESERVATIONS HELD PAST THE MSHR
-    output reg [      MSHRS-1:0] slot_hold,
-    output reg [      MSHRS-1:0] slot_busy,
-    output reg [MSHRS*SET_W-1:0] slot_set,
-    output reg [    MSHRS*3-1:0] slot_way,
+    output reg [       MSHRS-1:0] slot_hold,
+    output reg [       MSHRS-1:0] slot_busy,
+    output reg [ MSHRS*SET_W-1:0] slot_set,
+    output reg [     MSHRS*3-1:0] slot_way,
+    output reg [FILL_BUFFERS-1:0] fb_unshown,
 
     // INSTALL
     output reg              bg_req,
@@ -323,7 +324,10 @@ module lw_fill_buffer #(
 
   // RESERVATIONS PER MSHR SLOT
   // A buffer shows its way in the rsv slot of the MSHR it came from until the install, or until the
-  // store target is done. The next MSHR in that slot holds its victim request until then.
+  // store target is done. The next MSHR in that slot holds its victim request until then. From then
+  // on until the buffer frees, fb_unshown keeps victims out of its set instead, because an eviction
+  // before the GrantAck would leave the buffer answering loads with grant data that the store
+  // target has since changed.
   reg hold[0:FILL_BUFFERS-1];
   reg release_now[0:FILL_BUFFERS-1];
   always @* begin
@@ -332,6 +336,7 @@ module lw_fill_buffer #(
       release_now[i] = hold[i] &&
           ((inst_valid && inst_sel == i[FB_IDX_W-1:0] && !st_valid[i]) ||
            (inst_done[i] && sm_done_valid && done_hit && done_sel == i[FB_IDX_W-1:0]));
+      fb_unshown[i] = valid[i] && (!hold[i] || release_now[i]);
     end
     slot_hold = {MSHRS{1'b0}};
     slot_busy = {MSHRS{1'b0}};

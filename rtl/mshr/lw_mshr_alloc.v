@@ -32,7 +32,6 @@ module lw_mshr_alloc #(
     input  wire              sm_req_valid,
     input  wire              sm_req_thread,
     input  wire [LINE_W-1:0] sm_req_line,
-    input  wire              sm_req_upgrade,
     output reg               sm_req_ready,
 
     // POLICY INPUTS
@@ -336,9 +335,10 @@ module lw_mshr_alloc #(
     for (i = 0; i < 2; i = i + 1) begin
       if (al_valid[i] && al_pa[i*PA_W+6+:LINE_W] == sm_req_line) m_hit = 1'b1;
     end
-    // An Upgrade reserves its way at once, so it needs a slot with no fill buffer still showing a way.
+    // An Upgrade may take a held slot. Its own way is shown there at once, and the entry file keeps
+    // victims out of the buffer's set until the buffer frees.
     pick = first_set(avail & ~slot_hold);
-    if (pick[MSHR_IDX_W] && !sm_req_upgrade) pick = first_set(avail);
+    if (pick[MSHR_IDX_W]) pick = first_set(avail);
     // Only a policy refusal opens the fair-share window. A line in use or a missing free slot does not.
     if (sm_req_valid && !m_hit) begin
       if (!can_take(

@@ -1,18 +1,19 @@
 // MSHR array: victim, acquire and grant sequencing, and target tables up to the first beat.
 module lw_mshr_entry #(
-    parameter MSHRS       = 16,
-    parameter TARGETS     = 8,
-    parameter WBB_ENTRIES = 8,
-    parameter CSB_IDX_W   = 4,
-    parameter ROB_W       = 8,
-    parameter PA_W        = 44,
-    parameter SET_W       = 6,
-    parameter LINE_W      = 38,
-    parameter SRC_W       = 4,
-    parameter MSHR_IDX_W  = 4,
-    parameter FB_IDX_W    = 2,
-    parameter TGT_IDX_W   = 3,
-    parameter TGT_W       = 23
+    parameter MSHRS        = 16,
+    parameter TARGETS      = 8,
+    parameter FILL_BUFFERS = 4,
+    parameter WBB_ENTRIES  = 8,
+    parameter CSB_IDX_W    = 4,
+    parameter ROB_W        = 8,
+    parameter PA_W         = 44,
+    parameter SET_W        = 6,
+    parameter LINE_W       = 38,
+    parameter SRC_W        = 4,
+    parameter MSHR_IDX_W   = 4,
+    parameter FB_IDX_W     = 2,
+    parameter TGT_IDX_W    = 3,
+    parameter TGT_W        = 23
 ) (
     input wire clk,
     input wire rst_n,
@@ -51,23 +52,25 @@ module lw_mshr_entry #(
     output wire [2*(MSHR_IDX_W+1)-1:0] held,
 
     // VICTIM
-    output wire                          vic_req_valid,
-    output wire [        MSHR_IDX_W-1:0] vic_req_mshr,
-    output wire                          vic_req_thread,
-    output wire [             SET_W-1:0] vic_req_set,
-    input  wire                          vic_gnt,
-    input  wire [                   2:0] vic_way,
-    input  wire                          vic_settled_valid,
-    input  wire [        MSHR_IDX_W-1:0] vic_settled_mshr,
-    input  wire [             MSHRS-1:0] slot_hold,
-    input  wire [             MSHRS-1:0] slot_busy,
-    input  wire [       MSHRS*SET_W-1:0] slot_set,
-    input  wire [           MSHRS*3-1:0] slot_way,
-    output reg  [             MSHRS-1:0] rsv_valid,
-    output reg  [       MSHRS*SET_W-1:0] rsv_set,
-    output reg  [           MSHRS*3-1:0] rsv_way,
-    input  wire [       WBB_ENTRIES-1:0] wbb_valid,
-    input  wire [WBB_ENTRIES*LINE_W-1:0] wbb_line,
+    output wire                           vic_req_valid,
+    output wire [         MSHR_IDX_W-1:0] vic_req_mshr,
+    output wire                           vic_req_thread,
+    output wire [              SET_W-1:0] vic_req_set,
+    input  wire                           vic_gnt,
+    input  wire [                    2:0] vic_way,
+    input  wire                           vic_settled_valid,
+    input  wire [         MSHR_IDX_W-1:0] vic_settled_mshr,
+    input  wire [              MSHRS-1:0] slot_hold,
+    input  wire [              MSHRS-1:0] slot_busy,
+    input  wire [        MSHRS*SET_W-1:0] slot_set,
+    input  wire [            MSHRS*3-1:0] slot_way,
+    input  wire [       FILL_BUFFERS-1:0] fb_unshown,
+    input  wire [FILL_BUFFERS*LINE_W-1:0] fb_line,
+    output reg  [              MSHRS-1:0] rsv_valid,
+    output reg  [        MSHRS*SET_W-1:0] rsv_set,
+    output reg  [            MSHRS*3-1:0] rsv_way,
+    input  wire [        WBB_ENTRIES-1:0] wbb_valid,
+    input  wire [ WBB_ENTRIES*LINE_W-1:0] wbb_line,
 
     // ACQUIRE
     output reg              acq_valid,
@@ -189,6 +192,14 @@ module lw_mshr_entry #(
     end
   end
 
+  // HIDDEN BUFFER WAYS
+  // An Upgrade in a held slot shows its own way, which hides the buffer's way. No victim is taken in
+  // that buffer's set while it holds the slot, and fb_unshown covers the set from then on.
+  reg [MSHRS-1:0] hidden;
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) hidden[i] = slot_hold[i] && state[i] != ST_IDLE && way_ok[i];
+  end
+
   // VICTIM REQUEST
   reg     [MSHR_IDX_W-1:0] vic_ptr;
   reg     [     MSHRS-1:0] vic_want;
@@ -196,7 +207,15 @@ module lw_mshr_entry #(
   reg     [MSHR_IDX_W-1:0] vic_sel;
   integer                  scan;
   always @* begin
-    for (i = 0; i < MSHRS; i = i + 1) vic_want[i] = state[i] == ST_VIC && !slot_busy[i];
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      vic_want[i] = state[i] == ST_VIC && !slot_busy[i];
+      for (k = 0; k < MSHRS; k = k + 1) begin
+        if (hidden[k] && slot_set[k*SET_W+:SET_W] == line[i][SET_W-1:0]) vic_want[i] = 1'b0;
+      end
+      for (k = 0; k < FILL_BUFFERS; k = k + 1) begin
+        if (fb_unshown[k] && fb_line[k*LINE_W+:SET_W] == line[i][SET_W-1:0]) vic_want[i] = 1'b0;
+      end
+    end
     vic_any = 1'b0;
     vic_sel = {MSHR_IDX_W{1'b0}};
     for (i = MSHRS - 1; i >= 0; i = i - 1) begin
@@ -222,7 +241,8 @@ module lw_mshr_entry #(
   integer                  w;
   always @* begin
     for (i = 0; i < MSHRS; i = i + 1) begin
-      acq_want[i] = state[i] == ST_READY;
+      // The grant would hand a second buffer to a slot whose first buffer still holds it.
+      acq_want[i] = state[i] == ST_READY && !slot_hold[i];
       for (w = 0; w < WBB_ENTRIES; w = w + 1) begin
         if (wbb_valid[w] && wbb_line[w*LINE_W+:LINE_W] == line[i]) acq_want[i] = 1'b0;
       end
