@@ -305,7 +305,10 @@ module tb_top;
       sample_pins();
 
       if (rst_cnt < 3) begin
-        check_quiet();
+        // The first sampled edge is skipped. Flops behind the reset synchronizer that start
+        // from random values with its output already low see no reset edge, so they clear
+        // only at that first edge.
+        if (cyc > 1) check_quiet();
         if (live) begin
           live = 0;
           block_reset();
