@@ -178,6 +178,15 @@ An MSHR and its fill buffer stay searchable for at least two cycles after the in
 writes the tags, so a load that read the tags before the install still finds the line
 in S3.
 
+The MSHR frees at the last grant beat, and its line, way and targets move into the fill
+buffer, which is searched like an MSHR until its GrantAck. The fill buffer keeps the way
+reserved until the install is done, or until its store target has written the line. From
+then until the GrantAck no victim is taken in that set. A fill buffer answers loads from
+its grant data, which does not hold the store target's bytes, so the line must not leave
+the array while the buffer can still be found. An Upgrade may take an MSHR slot whose
+fill buffer still holds a reservation. It then shows its own way in that slot and sends
+no acquire until the slot is clear.
+
 Allocation follows the floor and cap rule of the specification. Each thread may fill
 at most ``TARGETS - 1`` target slots of one MSHR.
 
@@ -215,7 +224,9 @@ line up on maintenance client 1. It does not start on a line that the probe engi
 pinned. In M or E it drives ``pin_*`` for that set and way until the write is done,
 writes full words directly and partial words by read, merge and write through
 background client 1, sets M through ``stw[1]``, notifies the other thread's LQ
-(``ntf``, source 2) and frees the entry. In S or I it makes a store miss.
+(``ntf``, source 2) and frees the entry. In S or I it makes a store miss. In S the
+drain pins the way from the lookup result until the Upgrade is accepted, so a victim
+choice cannot take the S copy under it, except while the probe engine holds that way.
 
 The pin is held from the lookup to the last write of the entry. The atomics unit,
 which is not built yet, must lock a line only while no drain pin covers it, and a drain
