@@ -123,7 +123,10 @@ Counterexamples
 
 The model as written found none. We checked that the checks can fail by changing one
 choice at a time in a copy of the model. Each change below gave the counterexample
-shown, and each case is to become a top-level test of the same name.
+shown. The top-level tests ``dropped_release_pending_miss``, ``probe_cross_release``
+and ``upgrade_probed_away`` drive the same sequences at the L1's ports. Whether a release
+was dropped is not visible there, so the first test checks its consequences: the miss
+completes with the right data and nothing hangs.
 
 =================================== ================================================
 Test                                Change and counterexample
@@ -234,7 +237,11 @@ Counterexamples
 ~~~~~~~~~~~~~~~
 
 Each row is a counterexample that the model gave before the choice above was made.
-Each is to become a top-level test of the same name.
+Each is to become a top-level test of the same name. None of the three exists yet as a
+directed top-level test. The unit tests exercise the rules that close them: the CSB
+test refuses store misses at random and checks that the entry looks its line up again,
+the write-back and agent test has a probe that waits on a drain pin and looks the line up
+again, and the drain pins an S way from its lookup until the Upgrade is accepted.
 
 =============================== ====================================================
 Test                            Counterexample

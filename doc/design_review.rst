@@ -1,0 +1,158 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it. They
+worked concrete cases through it and reported the faults they could show. A second
+reading of the plan and the requirements added rows 14 to 18. Each row gives the
+failing case, its severity, the fix or the reason for none, and the test or run that
+covers it. A test marked "planned" does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A dirty victim waits in the write-back buffer with its ReleaseData unsent. A
+       miss to the same line holds its acquire until ReleaseAck. A probe answers
+       ProbeAckData and drops the release, so no ReleaseAck ever comes and the load
+       hangs.
+     - High (hang)
+     - The MSHR waits until the write-back entry for its line has left for any
+       reason. A dropped release frees its entry once ProbeAckData is sent.
+     - ``dropped_release_pending_miss``, message model
+   * - 2
+     - SB with fences. A committed store still waits in the SQ, or enters the CSB at
+       the end of the cycle, so the FENCE sees an empty CSB, commits, and a younger
+       load reads stale data.
+     - High (RVWMO)
+     - FENCE, atomics and SFENCE.VMA commit only when the thread has no committed
+       store in the SQ and no CSB entry.
+     - ``fence_sb``, ``tb_lsq``
+   * - 3
+     - Thread 1 loads x twice. The younger load reads 0, thread 0's store to x drains,
+       the older load reads 1. Nothing flags the younger load, and CoRR fails across
+       the two threads.
+     - High (RVWMO)
+     - Every array write by one thread notifies the other thread's LQ like a probe.
+     - ``corr_two_thread``
+   * - 4
+     - Two misses to different lines of one set in one cycle pick the same victim way
+       from the same stale row. The second fill overwrites the first line after a
+       store made it M.
+     - High (data loss)
+     - Victim choice reads the live state, one choice a cycle, and excludes every
+       reserved way.
+     - ``same_set_double_miss``, ``tb_evict``
+   * - 5
+     - The drain pins a way in the cycle a victim choice picks it from stale state.
+       The refill later overwrites the committed store.
+     - High (data loss)
+     - A victim choice and a maintenance lookup on one set in one cycle resolve as
+       choice first, and the lookup sees a miss. The victim leaves the array in the
+       cycle it is chosen.
+     - ``victim_pending_store``, ``tb_array``
+   * - 6
+     - Both threads spin on an LR/SC lock. Their LR holds overlap, and a probe from
+       the lock owner is never served.
+     - High (deadlock)
+     - No LR hold is granted or renewed while a probe waits for the line.
+     - Planned with the atomics unit
+   * - 7
+     - A wrong-path load starts a walk for page P. The thread writes a new PTE and runs
+       SFENCE.VMA, which finds no entry. The old walk returns and installs the stale
+       translation.
+     - High (security)
+     - SFENCE.VMA marks the thread's walks in flight as stale and clears its kept
+       fault.
+     - ``tb_dtlb``, ``tlb_sv39``
+   * - 8
+     - Thread 0 hits one bank every cycle during thread 1's miss storm. Refill writes
+       win after 8 cycles, and thread 0 keeps about 68% of its throughput.
+     - Medium (target)
+     - Each macro (bank and half of the ways) is arbitrated alone, and the isolation
+       target is measured with way masks 0xF0 and 0x0F.
+     - ``isolation``
+   * - 9
+     - Dispatch and commit were two slots wide for loads and stores together, so two
+       loads and a store per cycle ran at two thirds of the rate.
+     - Medium (target)
+     - Three dispatch and three commit slots, two for loads and one for the store
+       class.
+     - ``two_loads_per_cycle``
+   * - 10
+     - Thread 1's dirty miss storm holds its write-back share, and thread 0's third
+       miss with a dirty victim waits about 28 cycles for its MSHR.
+     - Medium (target)
+     - The MSHR is allocated without a write-back entry and holds only its acquire.
+       Each thread is guaranteed ``min(MSHR_FLOOR, 4)`` write-back entries.
+     - ``isolation``, ``tb_evict``
+   * - 11
+     - A store to a missing line commits, and a load of the same bytes then replays
+       for over 30 cycles, where before the commit it would have forwarded in 4.
+     - Medium (latency)
+     - CSB bytes are merged per byte over array and fill data, and a load fully
+       covered by its CSB entry answers in 4 cycles on a miss.
+     - ``fwd_from_csb``
+   * - 12
+     - Thread 1 fills all target slots of the MSHR for line X. Thread 0, below its
+       floor, misses on X and can neither merge nor allocate.
+     - High (isolation)
+     - A thread fills at most ``TARGETS - 1`` slots of one MSHR.
+     - ``tb_mshr``
+   * - 13
+     - The flop tag and state arrays with three read ports come to about 53,000
+       cells, past the limit for full-size layout.
+     - Low (flow)
+     - Layout runs at a reduced number of sets, and synthesis times the full size.
+     - Planned (layout flow)
+   * - 14
+     - A probe invalidates a line one cycle after a younger load read its tags. The
+       load is still in its pipe, is not yet performed, and is not flagged. An older
+       load later misses and returns the new value, so the older load sees new data
+       and the younger old data. The same happens to a load waiting as an MSHR target
+       when the other thread's drain writes the line after the install.
+     - High (RVWMO)
+     - The LQ flags issued loads as well as performed ones, applies each notification
+       in its arrival cycle and the next, and matches the loads in S2 of both pipes.
+       A store target is written into a line only after every load target of its MSHR
+       is answered, and the drain skips lines held by an MSHR.
+     - ``tb_lsq``, ``corr_two_thread``
+   * - 15
+     - Thread 0 holds a partial-word CSB entry and thread 1 runs an AMO on the same
+       8-byte word. The drain reads the word, the AMO locks and updates it, and the
+       drain then writes the merged old bytes back, so the AMO is lost.
+     - High (data loss)
+     - A drain keeps its pin from lookup to its last write. An atomic may lock a line
+       only while no drain holds a pin on it, and no drain starts on a locked line.
+     - Planned with the atomics unit
+   * - 16
+     - The SQ of thread 0 is full. A FENCE in the store slot stalls while a younger
+       load in the same cycle is accepted. The load issues with no FENCE in the SQ and
+       reads stale data, and SB with fences fails.
+     - High (RVWMO)
+     - A slot is accepted only if every older slot of the same thread in that cycle is
+       accepted.
+     - ``tb_lsq``, ``sq_full_isolation``
+   * - 17
+     - A committed store waits in the SQ while the thread retires more than 128
+       operations. A younger load's ROB id then compares as older, the forwarding
+       search skips the store, and the load reads the old value.
+     - High (data loss)
+     - Loads and stores record each other's queue positions at dispatch. Every
+       committed SQ entry is older than every uncommitted load, and the youngest older
+       store is chosen by queue position.
+     - ``tb_lsq``
+   * - 18
+     - The MSHR lifetime adds up to 32 cycles, not 30, and with two cycles before a
+       replayed load takes the freed MSHR twelve MSHRs give 22.6 bytes per cycle, below
+       the 24 required.
+     - Medium (target)
+     - At the last grant beat the line's address and targets move into its fill
+       buffer, which is searched like an MSHR, and the MSHR frees at once. GrantAck is
+       identified by the line address.
+     - ``refill_bw``, ``tb_mshr``
