@@ -4,7 +4,7 @@ POPPY   ?= poppy
 # The four-state simulator, for planted bugs that only an unknown value shows.
 FOUR_STATE_SIM := poppy
 
-REQUIRED_TOOLS += $(GATESYN)
+REQUIRED_TOOLS += $(GATESYN) $(POPPY)
 
 # ELABORATION CHECK
 # The SRAM macro has no body in the shipped list, so it is read from the platform
