@@ -214,26 +214,34 @@ def read_resolved():
         for line in RESOLVED.read_text().splitlines():
             if line and not line.startswith("#"):
                 fields = line.split("\t")
-                resolved[fields[0]] = {"how": fields[1], "scope": fields[2], "reason": fields[3]}
+                resolved[fields[0]] = {"how": fields[1], "scope": fields[2], "reason": fields[3],
+                                       "nomatch": fields[4].split() if len(fields) > 4 else []}
     return resolved
 
 
-def prove_equivalent(row, folder, scope):
+def prove_equivalent(row, folder, scope, nomatch):
     # The scope names the unit files read together, so a signal that only differs where
     # nothing reads it is judged at the unit's ports.
-    files = sorted(str(path.relative_to(folder)) for path in (folder / "rtl" / scope.split(":")[0]).glob("*.v"))
-    top = scope.split(":")[1]
+    units, top = scope.split(":")
+    files = sorted(str(path.relative_to(folder)) for unit in units.split(",")
+                   for path in (folder / "rtl" / unit).glob("*.v"))
+    models = " ".join(str(path.resolve()) for path in sorted(pathlib.Path("dv/models").glob("*.v")))
     proof = folder / "eqy"
     proof.mkdir(exist_ok=True)
     sections = []
     for side, root in (("gold", pathlib.Path.cwd()), ("gate", folder.resolve())):
         paths = " ".join(str(root / name) for name in files)
-        sections.append(f"[{side}]\nread_verilog -I{root / 'rtl/include'} {paths}\nprep -top {top}\n"
-                        "flatten\nopt_clean\n")
+        sections.append(f"[{side}]\nread_verilog -I{root / 'rtl/include'} {paths}\n"
+                        f"read_verilog -lib {models}\nprep -top {top}\nflatten\nopt_clean\n")
+    # Nets left unmatched join the partition that reads them, so a proof can see the logic
+    # that drives them instead of taking them as free inputs.
+    if nomatch:
+        sections.append(f"[match {top}]\n" + "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n"
+                                                      for name in nomatch))
     sections.append("[strategy simple]\nuse sat\ndepth 5\n")
     (proof / "equivalence.eqy").write_text("\n".join(sections))
     with open(proof / "eqy.log", "w") as log:
-        result = subprocess.run(["eqy", "-f", "equivalence.eqy"], cwd=proof, stdout=log,
+        result = subprocess.run(["eqy", "-j", str(os.cpu_count()), "-f", "equivalence.eqy"], cwd=proof, stdout=log,
                                 stderr=subprocess.STDOUT)
     return "equivalent" if result.returncode == 0 else "not proved equivalent"
 
@@ -247,7 +255,7 @@ def mutant(row, resolved):
     state = {"fail": "killed", "pass": "survived", "build": "no build", "timeout": "timed out"}.get(state, state)
     entry = resolved.get(row["id"])
     if state == "survived" and entry and entry["how"] == "equivalent":
-        return prove_equivalent(row, folder, entry["scope"])
+        return prove_equivalent(row, folder, entry["scope"], entry["nomatch"])
     if state == "survived" and entry and entry["how"] == "waived":
         return "waived"
     return state
@@ -266,11 +274,14 @@ def run(options):
     jobs = int(os.environ.get("JOBS") or os.cpu_count())
 
     # BASELINE
-    baseline = {}
-    for test in sorted({row["test"] for row in rows}):
+    def base(test):
         folder = WORK / "base" / test
         copy_tree(folder)
-        baseline[test] = run_test(folder, test)
+        return run_test(folder, test)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        tests = sorted({row["test"] for row in rows})
+        baseline = dict(zip(tests, pool.map(base, tests)))
 
     states = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
