@@ -41,7 +41,11 @@ module lw_mshr_checker #(
     input logic [              TAG_W-1:0] inst_tag,
     input logic                           gack_valid,
     input logic                           gack_ready,
-    input logic [               PA_W-1:0] gack_addr
+    input logic [               PA_W-1:0] gack_addr,
+    input logic                           vic_req_valid,
+    input logic [         MSHR_IDX_W-1:0] vic_req_mshr,
+    input logic                           fb_hold         [FILL_BUFFERS],
+    input logic [         MSHR_IDX_W-1:0] fb_src          [FILL_BUFFERS]
 );
 
   localparam MK_TARGET = 2'd1;
@@ -204,6 +208,15 @@ module lw_mshr_checker #(
     end
   end
 
+  // SLOT HELD BY A FILL BUFFER
+  // An MSHR asks for a victim only once the buffer that came from its slot stops holding
+  // the slot's reservation, at the latest in the same cycle.
+  for (genvar f = 0; f < FILL_BUFFERS; f++) begin : g_slot_hold
+    a_victim_after_slot_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        vic_req_valid && fb_hold[f] && fb_src[f] == vic_req_mshr |=> !fb_hold[f]);
+  end
+
 endmodule
 
 bind lw_mshr lw_mshr_checker #(
@@ -247,5 +260,9 @@ bind lw_mshr lw_mshr_checker #(
     .inst_tag     (inst_tag),
     .gack_valid   (gack_valid),
     .gack_ready   (gack_ready),
-    .gack_addr    (gack_addr)
+    .gack_addr    (gack_addr),
+    .vic_req_valid(vic_req_valid),
+    .vic_req_mshr (vic_req_mshr),
+    .fb_hold      (u_fill.hold),
+    .fb_src       (u_fill.src)
 );

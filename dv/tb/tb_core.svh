@@ -105,6 +105,7 @@ class tb_core;
   int data_log_cycle[$];
   int data_log_thr[$];
   int data_log_pipe[$];
+  int store_log_cycle[$];
   bit keep_data_log;
   tb_op committed_log[$];
   bit keep_log;
@@ -436,6 +437,7 @@ class tb_core;
     case (kind)
       LW_SRSP_DONE: begin
         last_progress = cycle;
+        if (keep_data_log && op.kind == K_ST) store_log_cycle.push_back(cycle);
         if (op.kind == K_ST) begin
           tb_st_rec s;
           if (overlap(op.pa, op.nbytes(), trace_pa, 1))

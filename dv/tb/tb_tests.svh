@@ -86,6 +86,64 @@ task automatic t_two_loads_per_cycle();
   core.backoff_max = 3;
 endtask
 
+// Two loads and one store every cycle. The stores either stream through consecutive
+// words, filling one line after another, or cycle over four lines held in M, so that
+// every commit meets a line whose buffer entry may be draining.
+task automatic t_store_throughput(bit interleaved);
+  longint unsigned lines[$];
+  longint unsigned slines[$];
+  string name;
+  int first, last, lo, hi, loads, stores;
+  name = interleaved ? "store_throughput_interleaved" : "store_throughput";
+  for (int i = 0; i < 8; i++) lines.push_back(priv_base(0) + longint'(i) * 64);
+  warm_lines(0, lines);
+  if (interleaved) begin
+    for (int i = 0; i < 4; i++) slines.push_back(priv_base(0) + 64'h1000 + longint'(i) * 64);
+    foreach (slines[i]) make_dirty(0, slines[i], 64'h1111_0000 + longint'(i));
+  end else begin
+    for (int i = 0; i < 50; i++) slines.push_back(priv_base(0) + 64'h2000 + longint'(i) * 64);
+    warm_lines(0, slines);
+  end
+  core.oldest_first = 1;
+  core.burst = 1;
+  core.backoff_max = 0;
+  core.keep_data_log = 1;
+  core.data_log_cycle.delete();
+  core.data_log_thr.delete();
+  core.data_log_pipe.delete();
+  core.store_log_cycle.delete();
+  for (int i = 0; i < 400; i++) begin
+    tb_op op;
+    longint unsigned sa;
+    for (int p = 0; p < 2; p++) begin
+      int bank;
+      bank = p ? 4 + i % 4 : i % 4;
+      op = ld(0, lines[i % 8] + longint'(bank) * 8, 3);
+      op.pipe_pref = p;
+    end
+    sa = interleaved ? slines[i % 4] + longint'(i / 4 % 8) * 8 : slines[i / 8] + longint'(i % 8) * 8;
+    void'(st(0, sa, 3, 64'h5A00_0000 + longint'(i)));
+  end
+  wait_core_idle("loads and stores");
+  first = core.data_log_cycle[0];
+  last = core.data_log_cycle[core.data_log_cycle.size() - 1];
+  lo = first + 16;
+  hi = last - 16;
+  loads = 0;
+  stores = 0;
+  foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] >= lo && core.data_log_cycle[i] <= hi) loads++;
+  foreach (core.store_log_cycle[i]) if (core.store_log_cycle[i] >= lo && core.store_log_cycle[i] <= hi) stores++;
+  $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d steady cycles (target 2.0 and 1.0)",
+           name, real'(loads) / real'(hi - lo + 1), real'(stores) / real'(hi - lo + 1), hi - lo + 1);
+  core.keep_data_log = 0;
+  core.burst = 0;
+  core.oldest_first = 0;
+  core.backoff_max = 3;
+  if (loads < 2 * (hi - lo + 1) || stores < (hi - lo + 1))
+    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below two loads and one store per cycle",
+           name, loads, stores, hi - lo + 1);
+endtask
+
 task automatic t_miss_refill();
   tb_op a, b, c, d, e;
   longint unsigned x, y, z;
@@ -1188,6 +1246,8 @@ task automatic run_test(string name);
   counters = 0;
   case (name)
     "hit_latency":                 t_hit_latency();
+    "store_throughput":            t_store_throughput(0);
+    "store_throughput_interleaved": t_store_throughput(1);
     "two_loads_per_cycle":         t_two_loads_per_cycle();
     "miss_refill":                 t_miss_refill();
     "hit_under_fill":              t_hit_under_fill();
