@@ -121,6 +121,11 @@ hit_latency                  112 warm loads of every size, sign and in-line misa
                              data in four cycles on both threads, line-crossing loads trap
 two_loads_per_cycle          bank-disjoint hits on both pipes, prints loads/cycle over the
                              steady window, fails below 2.0
+store_throughput             two hits and one 8-byte store per step, stores streaming through
+                             warm lines, prints loads and stores per cycle, fails below 2.0
+                             and 1.0
+store_throughput_interleaved the same with stores cycling over four lines held in M, so each
+                             commit meets a line whose buffer entry may be draining
 miss_refill                  GetS with the critical beat in ``acq_addr[5]``, late data, a hit
                              afterwards, two same-cycle misses to one line make one acquire
 hit_under_fill               a load of the arrived beat answers data before the last beat

@@ -1077,13 +1077,14 @@ class tb_core;
     st_used = 0;
     first = rnd(2);
     for (int k = 0; k < 2; k++) begin
-      int t;
+      int t, ld_first;
       tb_op h;
       t = k ^ first;
       if (!auto_commit[t] || flushing[t] || robq[t].size() == 0) continue;
       if (rnd(100) >= commit_pct[t]) continue;
       h = robq[t][0];
       if (h.excepted) continue;
+      ld_first = ld_used;
       if (h.kind == K_LD) begin
         if (!h.has_value || h.reported || ld_used >= 2) continue;
         d_cmt_ld_valid[ld_used] = 1;
@@ -1100,6 +1101,20 @@ class tb_core;
             d_cmt_ld_lq_idx[9:5] = h2.lq;
             cmt_slot[1] = h2;
             ld_used = 2;
+          end
+        end
+        // The store right behind this cycle's loads commits with them in burst runs only.
+        // The block does not order the store slot against refused load slots of one cycle,
+        // so random runs keep the two apart.
+        if (!st_used && burst && robq[t].size() > ld_used - ld_first) begin
+          tb_op hs;
+          hs = robq[t][ld_used-ld_first];
+          if (hs.kind == K_ST && hs.addr_done && !hs.excepted) begin
+            d_cmt_st_valid = 1;
+            d_cmt_st_thread = t;
+            d_cmt_st_sq_idx = hs.sq;
+            cmt_slot[2] = hs;
+            st_used = 1;
           end
         end
       end else begin
