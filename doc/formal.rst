@@ -33,8 +33,9 @@ Results
 
 All proofs use ``smtbmc`` with Bitwuzla, except ``pipe_latency``, which is closed by
 k-induction with Yices. A bounded proof covers the stated number of steps from reset.
-Run times were measured by ``make formal`` with three proofs in parallel on 8 cores. The
-whole target took under 3 minutes.
+Run times were measured by ``make formal`` with three proofs in parallel on 8 cores, and
+the whole target took under 3 minutes. The time of ``mshr_floor_store`` is from a later
+run beside other work, after its fix, in which all nine proofs passed in 4.5 minutes.
 
 ================ ============ ============================================= ============== ====== ====
 Proof            Unit         Property                                      Mode, depth    Result Time
@@ -43,7 +44,7 @@ mshr_unique      lw_mshr      no two valid MSHRs hold one line              BMC,
 mshr_target      lw_mshr      each merged target is answered at most once,  BMC, 12        pass   65 s
                               and never left unanswered at its GrantAck
 mshr_floor       lw_mshr      a load below the floor is never refused       BMC, 22        pass   41 s
-mshr_floor_store lw_mshr      a store miss below the floor is never refused BMC, 22        fail   7 s
+mshr_floor_store lw_mshr      a store miss below the floor is never refused BMC, 22        pass   68 s
 lsq_forward      lw_lsq       forwarding hit and partial match the youngest BMC, 10        pass   66 s
                               older overlapping store
 lsq_value        lw_lsq       forwarded bytes are that store's bytes        BMC, 9         pass   74 s
@@ -141,7 +142,7 @@ Deliberate test bugs
 ``make formal-mutants`` applies each entry of ``dv/formal/mutants.txt`` to a copy of the RTL
 under ``build/formal/mutants/`` and runs the named proof, which must fail. The times below
 are from that target. These are deliberate test bugs and never enter the product.
-``mshr_floor_store`` has no entry, because it already fails on the unchanged RTL (see
+``mshr_floor_store`` has no entry, because it failed on the RTL it was first run on (see
 below). A first bug planted for ``mshr_floor`` (no reserve kept for the other thread) was
 not caught, and the reason is given under the last heading.
 
@@ -158,16 +159,18 @@ csb_merge_ored       csb_value    a merge ORs the new bytes into the old ones ki
 pipe_flush_ignored   pipe_latency S4 answers a load flushed in S4             killed, 1 s
 ==================== ============ =========================================== ============
 
-Known failure
--------------
+Failure found and fixed
+-----------------------
 
-``mshr_floor_store`` fails at step 5 with the floor at 1. Thread 0 holds three MSHRs,
-which the cap allows while thread 1 holds one. Thread 1's Upgrade is then granted, so its
-MSHR goes idle, but its fill buffer still shows the way in that MSHR's slot
-(``slot_hold``) until the install and the store-target write are done. Thread 1 now holds
-no MSHR and offers an Upgrade store miss. The only free MSHR is the held slot, which an
-Upgrade may not take, so ``sm_req_ready`` stays low and the thread is refused below its
-floor. The CSB retries later, so the refusal is a delay rather than a loss.
+``mshr_floor_store`` first failed at step 5 with the floor at 1. Thread 0 held three
+MSHRs, which the cap allows while thread 1 holds one. Thread 1's Upgrade was then
+granted, so its MSHR went idle, but its fill buffer still showed the way in that MSHR's
+slot (``slot_hold``) until the install and the store-target write were done. Thread 1
+then held no MSHR and offered an Upgrade store miss. The only free MSHR was the held
+slot, which an Upgrade could not take, so ``sm_req_ready`` stayed low and the thread was
+refused below its floor. An Upgrade may now take a held slot. It shows its own way there,
+no victim is taken in the fill buffer's set meanwhile, and it sends no acquire until the
+slot is clear. The proof passes on the current RTL.
 
 Not covered
 -----------
