@@ -166,6 +166,7 @@ The outcome is the first that applies:
 #. replay fwd_partial, when the youngest older store of the thread that overlaps the
    load does not cover every byte of it;
 #. data from that store, when it covers every byte;
+#. replay busy, when the line is in the cache and locked by an atomic;
 #. data, when the line is in the cache (any of S, E, M) and the load won its banks.
    Replay bank when it did not;
 #. data, when the line is missing but every byte is in the thread's committed store
@@ -236,6 +237,70 @@ late_data          out 64            result, sign- or zero-extended
 Every load answered miss receives exactly one late answer, unless it is flushed
 first, in which case it receives none. Late answers come in any order.
 
+Atomics
+~~~~~~~
+
+LR, SC and AMO travel through the store slot. The core issues one only when it is the
+oldest uncommitted operation of its thread, and never flushes it once issued. Every
+atomic acts as if both aq and rl were set.
+
+The store response in cycle t+3 reports translation and alignment only. Done means
+the atomic was taken and its result will come on the late port with ``late_kind``
+atomic, ``late_sq_idx`` and ``late_rob``. Replay tlb_miss asks for a new issue, and no
+result follows. An exception ends the atomic, and no result follows. The checks are,
+first match wins:
+
+#. misaligned, when the address is not a multiple of the size (W is 4 bytes, D 8);
+#. page or access fault from translation. LR is checked as a load (R, or X with MXR).
+   SC and AMO are checked as a store (W and D). The U, SUM, A and PPN range rules are
+   those of loads and stores;
+#. replay tlb_miss.
+
+A taken atomic executes once the thread has no committed store left in the block. The
+block then obtains the line in M (by GetM when it is missing, by Upgrade when it is
+held in S), reads and writes the addressed word, and answers. The commit of an LR, SC
+or AMO is accepted only after its late answer.
+
+============ ============================================================================
+Operation    Late data
+============ ============================================================================
+LR.W, LR.D   the word read, W sign-extended
+SC.W, SC.D   0 when the store was performed, 1 when it failed and wrote nothing
+AMO          the old value of the word, W sign-extended. Memory gets the operation of
+             the old value and the low ``size`` bytes of ``st_iss_data``. MIN and MAX
+             compare signed, MINU and MAXU unsigned, at the operation's size.
+============ ============================================================================
+
+Reservations
+~~~~~~~~~~~~
+
+Each thread has one reservation, on a 64-byte line. LR sets it on its line. SC
+succeeds only when the thread's reservation is valid, names the SC's line, and the
+line is still held in M. Every SC clears the reservation of its thread, whether it
+succeeds or fails. The reservation is also cleared by:
+
+* a probe of the line, toS or toN;
+* an eviction of the line, also one caused by the other thread's refill;
+* a write to the line by the other thread (a drained store, a store target, an SC or
+  an AMO).
+
+An LR holds its line against probes until the thread's next SC executes, or for 64
+cycles, whichever ends first. A hold is never granted or renewed while a probe waits
+for that line, so a probe waits for at most one hold.
+
+Line lock
+~~~~~~~~~
+
+An atomic locks its line from the read of the word to its write, at most 64 cycles.
+While the line is locked a probe to it waits, it is never chosen as a victim, and a
+load of either thread that hits it replays with cause busy. No lock starts on a line
+that a probe waits for. A probe therefore waits for at most one hold and one lock,
+128 cycles in all, before the block starts to answer it.
+
+Atomics of the two threads execute one at a time. An atomic and a drained store of the
+other thread to the same 8-byte word never mix bytes: each is performed whole, in some
+order, and both results survive.
+
 Order violation
 ~~~~~~~~~~~~~~~
 
@@ -275,7 +340,8 @@ commit of a load that is not the thread's oldest is ignored and sets the core in
 bit of STATUS. Stores, FENCE, LR, SC and AMO commit in program order through the
 store slot. A committed store still counts as committed while it waits inside the
 block. A FENCE, LR, SC or AMO commit is accepted only when the thread has no committed
-store left in the block. Load slot 1 is accepted only together with slot 0 when both
+store left in the block. An LR, SC or AMO commit is also accepted only after its
+late answer. Load slot 1 is accepted only together with slot 0 when both
 belong to one thread.
 
 Flush
@@ -375,7 +441,8 @@ counters T1    0x180  RO/WC   thread 1 counters
 
 Counter order: LQ occupancy, SQ occupancy, CSB occupancy, MSHR occupancy (these four
 read the current value and ignore writes), then replays by cause (tlb_miss, bank,
-mshr_quota, order, fwd_partial, busy), load misses, dispatch stall cycles. Event
+mshr_quota, order, fwd_partial, busy), load misses, dispatch stall cycles. Then atomics
+answered on the late port, and SC failures (an SC whose late data is 1). Event
 counters are 64 bits, wrap, and clear on any write. A load response counts once for
 its kind. A dispatch stall cycle is a cycle in which a presented slot of the thread is
 refused. Unused offsets read zero. A mask or floor change applies to the next
