@@ -21,7 +21,7 @@ MACRO_MODELS := dv/models/fakeram_256x64.v
 
 REQUIRED_TOOLS := verilator slang eqy python3 g++ make
 
-.PHONY: all lint test elab model mutants check-tools clean
+.PHONY: all lint test elab model mutants spike check-tools clean
 LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(LINT_BUILDS))
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
@@ -62,6 +62,18 @@ export SIM_BUILD SIM_RUN JOBS
 
 test:
 	python3 scripts/run_tests.py --build $(BUILD)/test/$(SIM) $(if $(TESTS),--only $(TESTS)) $(if $(RESULTS),--results $(RESULTS))
+
+# SPIKE TRACES
+# Outside CI. The programs are compiled and run on Spike, their traces in the same folder
+# are rewritten, and the replay tests run on the new traces.
+SPIKE       ?= spike
+RISCV_CC    ?= riscv64-unknown-elf-gcc
+SPIKE_CASES := dv/tests/cases/spike
+SPIKE_TESTS := $(addprefix spike_,$(basename $(notdir $(filter-out %/crt0.S,$(wildcard $(SPIKE_CASES)/*.S $(SPIKE_CASES)/*.c)))))
+
+spike:
+	python3 scripts/spike_trace.py --build $(BUILD)/spike --spike $(SPIKE) --cc $(RISCV_CC)
+	$(MAKE) test TESTS="$(SPIKE_TESTS)"
 
 # PROTOCOL MODELS
 MODELS := $(basename $(notdir $(wildcard dv/model/*.m)))
