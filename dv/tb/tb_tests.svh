@@ -1278,6 +1278,7 @@ task automatic run_test(string name);
     "isolation":                   t_isolation();
     "grant_fairness":              t_grant_fairness();
     "tlb_sv39":                    t_tlb_sv39();
+    "spike_loads", "spike_forward", "spike_atomics", "spike_workset", "spike_sort": t_spike_replay();
     "random_s1":                   random_run(1);
     "random_s2":                   random_run(2);
     "random_s3":                   random_run(3);

@@ -927,6 +927,7 @@ module tb_top;
     drain_and_check(1);
   endtask
 
+  `include "tb_spike.svh"
   `include "tb_tests.svh"
 
   // TEST SELECTION
