@@ -62,7 +62,7 @@ endfunction
 
 task automatic t_spike_replay();
   string path, text;
-  int fd, lineno, count, index, threads, overtakes, start;
+  int fd, lineno, count, threads, overtakes, writebacks, start;
   longint unsigned f0, f1, f2, f3, f4;
   longint unsigned init_addr[$];
   longint unsigned init_data[$];
@@ -181,6 +181,8 @@ task automatic t_spike_replay();
   foreach (sp_op[i]) if (!sp_done[i]) $fatal(1, "spike_replay: %s: %s never committed", path, sp_name(i));
 
   // OUT-OF-ORDER ISSUE
+  writebacks = 0;
+  foreach (l2.rel_data_count[l]) writebacks += l2.rel_data_count[l];
   overtakes = 0;
   for (int t = 0; t < threads; t++) begin
     int latest;
@@ -193,5 +195,10 @@ task automatic t_spike_replay();
   end
   $display("spike_replay: %s: %0d operations on %0d thread(s), %0d values matched Spike, %0d issued ahead of an older operation, %0d order violations",
            path, sp_op.size(), threads, sp_values, overtakes, core.ordv_count[0] + core.ordv_count[1]);
+  $display("spike_replay: replays bank %0d, mshr_quota %0d, order %0d, fwd_partial %0d, busy %0d, %0d misses, %0d acquires, %0d write-backs",
+           core.rpl[0][LW_RPL_BANK] + core.rpl[1][LW_RPL_BANK], core.rpl[0][LW_RPL_QUOTA] + core.rpl[1][LW_RPL_QUOTA],
+           core.rpl[0][LW_RPL_ORDER] + core.rpl[1][LW_RPL_ORDER], core.rpl[0][LW_RPL_FWD] + core.rpl[1][LW_RPL_FWD],
+           core.rpl[0][LW_RPL_BUSY] + core.rpl[1][LW_RPL_BUSY], core.misses[0] + core.misses[1], l2.acq_ops.size(),
+           writebacks);
   if (overtakes == 0) $fatal(1, "spike_replay: no operation was issued ahead of an older one");
 endtask
