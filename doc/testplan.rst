@@ -184,7 +184,119 @@ tlb_sv39                     Sv39 pages and a 2 MiB page, permission, A, U and P
 random_s1 .. random_s4       random sizes and alignments on both threads with back-pressure,
                              adding virtual-core writes and probes (s2), fences, S/E/M grants
                              and flushes (s3), atomics and way mask and floor changes (s4)
+spike_loads .. spike_sort    memory operations of a program run on Spike, replayed on both
+                             threads, every committed load and atomic value equal to Spike's
+                             (see "Spike replay")
 ============================ ===================================================================
+
+Spike replay
+------------
+
+We compare the block with Spike on compiled single-thread programs. The programs, their
+startup code (``crt0.S``, exit through ``tohost``), the linker script and the traces are in
+``dv/tests/cases/spike``. ``make spike`` compiles each program for ``rv64ima_zicsr_zifencei``,
+runs it on Spike with ``--log-commits --isa=rv64ima_zicclsm``, rewrites its trace with
+``scripts/spike_trace.py`` and then runs the replay tests. Zicclsm makes Spike perform
+misaligned accesses instead of trapping. The traces are generated files, committed with their
+generator, so ``make test`` replays them without Spike or the cross compiler. CI does not run
+``make spike``.
+
+========== ======================================================================================
+Tool       Version
+========== ======================================================================================
+Spike      PyPI package ``spike`` 0.0.5.dev20, which reports Spike (riscv-isa-sim) commit 591cff16
+Compiler   riscv64-unknown-elf-gcc 14.2.0, Debian package ``gcc-riscv64-unknown-elf`` 14.2.0+19
+========== ======================================================================================
+
+The commit log gives register writes, addresses and store data, but no source operands, so the
+generator follows the integer registers from reset to find the data of an AMO and the address
+and data of an SC that failed. It keeps the operations whose pc lies in the program's code,
+which drops the boot ROM's load, and stops at the store to ``tohost``. It refuses a log line it
+cannot parse, an exception inside the program, a compressed or floating-point memory access
+and an access that crosses a 64-byte line. Before writing, it replays the trace in program order
+over the ELF image and refuses the trace if any value Spike returned differs from that replay,
+so the initial image and Spike agree before the testbench reads them.
+
+Each line of a trace is one record, with numbers in hex:
+
+====== ========================== ===============================================================
+Record Fields                     Meaning
+====== ========================== ===============================================================
+I      addr dword                 initial memory, 8 bytes. Every other byte of a line that the
+                                  trace touches is zero
+L      size signed addr value     load, value as Spike wrote rd
+S      size addr data             store
+F                                 FENCE of any kind
+A      func size addr data old    AMO, ``func`` in the encoding of ``disp_st_amo_func``
+R      size addr value            LR
+C      size addr data result      SC, result 0 on success
+====== ========================== ===============================================================
+
+The test ``spike_<program>`` (``+trace=<file>``) writes the initial image into the L2 model and
+the reference model, and gives the operations to the core model on both threads. Thread 1
+replays the same trace 0x4000_0000 higher, which keeps every value and every offset inside a
+line (``+trace_threads=1`` runs thread 0 alone). Both threads run in M-mode with Bare
+translation. The core model dispatches in program order, issues ready operations in random
+order, and replays and re-executes as in the other tests. To perturb timing, the L2 grants S, E
+or M at random with up to 16 cycles of extra latency and 10% back-pressure, virtual cores probe
+granted lines at 5 per mille per cycle, and the core flushes at random at 2 per mille.
+
+Every committed load must hold Spike's value, every AMO and LR the old value Spike read, and
+every SC Spike's result. This is checked in the cycle of the commit, and every operation of the
+trace must commit. The reference model checks the same loads from its own image, and the final
+image check compares the L2 with the model after the drain. The test also fails when no
+operation was issued ahead of an older operation of its thread.
+
+================ ========== =================================================================
+Program          Operations What it covers
+================ ========== =================================================================
+``loads.S``      485        every size and sign at every offset inside a cold line, loads
+                            that end at the line end, stores of every size at aligned and
+                            misaligned offsets read back with other sizes
+``forward.S``    791        a store and a load of its bytes with 0 to 32 loads or 0 to 40
+                            stores between (more than the 24 SQ entries), full, partial and
+                            no cover, wide store and narrow load and the reverse, misaligned
+                            pairs, the youngest of several stores, FENCE RW,RW, W,R, R,R and
+                            TSO between stores and loads
+``atomics.S``    55         the nine AMO functions at both widths with aq and rl, LR/SC
+                            pairs that succeed, an SC without a reservation, atomics between
+                            plain accesses of their line
+``workset.c``    2,651      a 48 KiB buffer (768 lines, 12 per set) written and read back
+                            twice, so dirty lines are evicted
+``sort.c``       2,209      compiled code: structure copies, signed bytes and halfwords, the
+                            stack, misaligned word and halfword reads
+================ ========== =================================================================
+
+The operation counts are per thread. ``make test`` printed, for both threads together:
+
+================= ============== ============= ========== =========== ====== ===========
+Test              Values checked Issued ahead  Order      fwd_partial Misses Write-backs
+                                               violations replays
+================= ============== ============= ========== =========== ====== ===========
+``spike_loads``   942            674           4          160         42     0
+``spike_forward`` 770            506           12         392         22     0
+``spike_workset`` 3,380          1,751         2          0           2,659  2,418
+``spike_sort``    2,908          1,339         0          153         35     0
+================= ============== ============= ========== =========== ====== ===========
+
+``spike_atomics`` fails because the atomics unit is not built. Its first AMO takes an access
+fault, and the test is listed in ``dv/expected_fail.txt``.
+
+We assume that an SC gives Spike's result. Every SC in ``atomics.S`` follows its LR with no
+other memory operation between, except the one without a reservation, so a spurious failure,
+which the ISA allows, would fail the replay.
+
+The replay has these limits:
+
+* Compressed and floating-point loads and stores are not replayed, because the programs are
+  built without C, F and D. They reach the block with the same sizes and signs.
+* No program crosses a line. Spike performs such an access and the block traps it, which
+  ``hit_latency`` checks.
+* Spike runs one hart, and thread 1 works on its own copy of memory, so no value passes between
+  the threads. Ordering between harts is left to the litmus runs.
+* The trace holds memory operations only. Distances are counted in memory operations, and
+  dispatch and issue timing are the core model's, not those of a pipeline.
+* Translation is not exercised. Only Bare mode is replayed.
 
 Cover points
 ------------
@@ -194,7 +306,8 @@ not only recorded: same-cycle store and load issue, same-cycle double miss, Rele
 presented for a dirty victim, ReleaseData completed before a crossing probe, an acquire in
 flight when the crossing probe is sent, the Upgrade sent for an S line, thread 1 holding
 a full queue half with a refused slot, a committed store waiting when reset is asserted,
-and a walk in flight when SFENCE.VMA is sent. Random tests print their counts of order
+and a walk in flight when SFENCE.VMA is sent. Each Spike replay fails when no operation was
+issued ahead of an older one. Random tests and Spike replays print their counts of order
 violations, flushes and acquires.
 
 Not covered yet
@@ -203,15 +316,15 @@ Not covered yet
 * No functional coverage is collected. Bank replays, way choice, MSHR floor and cap, the
   write-back buffer share and bank fairness are not observed directly, only through the
   isolation and fairness figures.
-* Atomics appear only in ``random_s4`` at a low rate. The SC after an eviction of its
-  reservation by the other thread's refill is not built.
+* Atomics appear only in ``random_s4`` at a low rate and in ``spike_atomics``. The SC after
+  an eviction of its reservation by the other thread's refill is not built.
 * Ordering-hazard reports after probes and evictions are accepted whenever they name a
   live load. Whether a required report is missing is caught only through CoRR and stale
   values reaching commit.
 * The sum of both threads' CSB occupancy is not checked, because the two counters are read
   in different cycles.
-* The multi-core litmus suite with four instances and the replay of Spike traces are not
-  built. Only SB between the two threads and CoRR against a virtual core are run.
+* The multi-core litmus suite with four instances is not built. Only SB between the two
+  threads and CoRR against a virtual core are run.
 * The secondary miss that merges in the cycle the last grant beat is written is left to
   the random tests.
 * A probe that drops a write-back entry whose ReleaseData has not started cannot be told
