@@ -216,7 +216,7 @@ def check_ops(ops, image):
         for k in range(1 << size):
             memory[address + k] = (value >> (8 * k)) & 0xff
 
-    for index, op in enumerate(ops):
+    for op in ops:
         if op["kind"] == "F":
             continue
         address, size = op["addr"], op["size"]
@@ -224,16 +224,12 @@ def check_ops(ops, image):
             raise TraceError(f"{op['where']}: access at {address:x} crosses a 64-byte line")
         if op["kind"] in "RAC" and address & ((1 << size) - 1):
             raise TraceError(f"{op['where']}: misaligned atomic")
-        raw = read(address, size)
-        if op["kind"] == "L":
-            expect = sign_extend(raw, size) if op["signed"] else raw
-        elif op["kind"] in "RA":
-            expect = sign_extend(raw, size)
-        else:
-            expect = op.get("value")
-        if op["kind"] != "S" and op["value"] != expect:
-            raise TraceError(f"{op['where']}: Spike returned {op['value']:x}, the ELF image and earlier "
-                             f"stores give {expect:x}")
+        if op["kind"] in "LRA":
+            raw = read(address, size)
+            expect = raw if op["kind"] == "L" and not op["signed"] else sign_extend(raw, size)
+            if op["value"] != expect:
+                raise TraceError(f"{op['where']}: Spike returned {op['value']:x}, the ELF image and earlier "
+                                 f"stores give {expect:x}")
         if op["kind"] == "S" or (op["kind"] == "C" and op["value"] == 0):
             write(address, size, op["data"])
         elif op["kind"] == "A":
