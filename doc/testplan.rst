@@ -261,8 +261,9 @@ Program          Operations What it covers
 ``atomics.S``    55         the nine AMO functions at both widths with aq and rl, LR/SC
                             pairs that succeed, an SC without a reservation, atomics between
                             plain accesses of their line
-``workset.c``    2,651      a 48 KiB buffer (768 lines, 12 per set) written and read back
-                            twice, so dirty lines are evicted
+``workset.c``    2,651      a 48 KiB buffer (768 lines, 12 per set) written, then read back
+                            in three other orders with some rewrites, so dirty lines are
+                            evicted
 ``sort.c``       2,209      compiled code: structure copies, signed bytes and halfwords, the
                             stack, misaligned word and halfword reads
 ================ ========== =================================================================

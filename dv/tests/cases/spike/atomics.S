@@ -1,6 +1,3 @@
-# Every AMO function at both widths, LR/SC pairs that succeed and an SC that fails, with
-# plain loads of each word afterwards.
-
   .macro amo_both op
   \op\().w a1, a2, (t0)
   lw a3, 0(t0)

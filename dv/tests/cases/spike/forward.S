@@ -1,6 +1,5 @@
-# Store-to-load forwarding at several distances, with full, partial and no cover, and
-# FENCE between stores and loads. The distance counts memory operations in program
-# order, so the gaps are filled with loads of another line and stores to a third.
+# The trace keeps memory operations only, so a distance is counted in them and the gaps
+# are filled with loads of another line and stores to a third.
 
   .macro gap_loads n
   .rept \n

@@ -1,6 +1,3 @@
-# Loads of every size and sign at every offset that stays inside the line, then stores
-# of every size at aligned and misaligned offsets read back with other sizes.
-
   .macro load_every op, bytes, base
   .set off, 0
   .rept 64 - \bytes + 1

@@ -1,5 +1,3 @@
-// Compiled code with signed halfwords and bytes, structure copies and a small stack: an
-// insertion sort of records, then a byte checksum and a copy.
 #include <stdint.h>
 
 #define COUNT 40

@@ -1,7 +1,7 @@
-// A 48 KiB buffer, half again the L1, written once and read back twice in other orders.
-// One or two words per line keep the trace short while every line is still evicted.
 #include <stdint.h>
 
+// 768 lines (48 KiB) put 12 lines in every set, four more than the ways. One or two words
+// per line keep the trace short.
 #define LINES 768
 
 static volatile uint64_t buffer[LINES * 8] __attribute__((aligned(64)));
