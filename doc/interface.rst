@@ -161,8 +161,8 @@ The outcome is the first that applies:
 #. exception misaligned, when the access crosses a 64-byte line (accesses that are
    misaligned inside a line are performed normally);
 #. page or access fault from translation, then replay tlb_miss;
-#. replay order, when an older FENCE, LR, SC or AMO of the thread is not yet committed
-   (FENCE) or not yet done (LR, SC, AMO);
+#. replay order, when an older FENCE of the thread is not yet committed, or an older
+   LR, SC or AMO of the thread has not yet had its late answer;
 #. replay fwd_partial, when the youngest older store of the thread that overlaps the
    load does not cover every byte of it;
 #. data from that store, when it covers every byte;
@@ -256,10 +256,13 @@ first match wins:
    those of loads and stores;
 #. replay tlb_miss.
 
-A taken atomic executes once the thread has no committed store left in the block. The
+An atomic answered with an exception or a replay does not execute, and the thread's
+reservation stays as it was. A taken atomic executes once the thread has no committed store left in the block. The
 block then obtains the line in M (by GetM when it is missing, by Upgrade when it is
-held in S), reads and writes the addressed word, and answers. The commit of an LR, SC
-or AMO is accepted only after its late answer.
+held in S), reads and writes the addressed word, and answers. The late answer comes after the
+write, so the line is no longer locked by that atomic. The commit of an LR, SC or AMO
+is accepted only after its late answer. A commit presented in the cycle of the late
+answer may be accepted.
 
 ============ ============================================================================
 Operation    Late data
@@ -275,8 +278,8 @@ Reservations
 ~~~~~~~~~~~~
 
 Each thread has one reservation, on a 64-byte line. LR sets it on its line. SC
-succeeds only when the thread's reservation is valid, names the SC's line, and the
-line is still held in M. Every SC clears the reservation of its thread, whether it
+succeeds when the thread's reservation is valid, names the SC's line, and the line is
+still held in M, and fails otherwise. Every SC clears the reservation of its thread, whether it
 succeeds or fails. The reservation is also cleared by:
 
 * a probe of the line, toS or toN;
@@ -436,7 +439,8 @@ MSHR_FLOOR     0x010  RW      MSHRs reserved for each thread, bits 3:0, reset 4.
 STATUS         0x018  RW1C    bit 0 protocol error on the L2 link, bit 1 core
                               interface misuse. Sticky.
 counters T0    0x100  RO/WC   thread 0 counters, 8 bytes apart, in the order below
-counters T1    0x180  RO/WC   thread 1 counters
+counters T1    0x180  RO/WC   thread 1 counters (atomics at 0x160 and 0x1E0, SC
+                              failures at 0x168 and 0x1E8)
 ============== ====== ======= ========================================================
 
 Counter order: LQ occupancy, SQ occupancy, CSB occupancy, MSHR occupancy (these four
