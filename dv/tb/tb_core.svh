@@ -31,6 +31,14 @@ class tb_st_rec;
   int cycle;
 endclass
 
+// An issued atomic, from its issue to its answer, for the busy replay check.
+class tb_atomic_window;
+  longint unsigned line;
+  int issue;
+  int done = -1;
+  tb_op op;
+endclass
+
 class tb_sfence;
   bit thr;
   bit asid_valid;
@@ -58,8 +66,7 @@ class tb_core;
   int lq_freed[2][$];
   int last_fence_commit[2];
   int last_atomic_done[2];
-  longint unsigned resv[2];
-  bit resv_v[2];
+  tb_atomic_window windows[$];
 
   // knobs
   longint unsigned trace_pa = 64'hffff_ffff_ffff_ffff;
@@ -75,6 +82,7 @@ class tb_core;
   bit burst;
   bit strict_ordv;
   bit strict_lq_ready;
+  bit early_atomic_commit;  // present an atomic's commit before its late answer
   bit hold_flush;
   int offset_mode;     // 0 random split, 1 zero offset
 
@@ -94,6 +102,8 @@ class tb_core;
   longint unsigned rpl[2][6];
   longint unsigned misses[2];
   longint unsigned stalls[2];
+  longint unsigned atomics[2];
+  longint unsigned sc_fails[2];
   longint unsigned rsp_data[2];
   longint unsigned rsp_total[2];
   int ordv_count[2];
@@ -163,6 +173,7 @@ class tb_core;
     burst = 0;
     strict_ordv = 0;
     strict_lq_ready = 1;
+    early_atomic_commit = 0;
     hold_flush = 0;
     offset_mode = 0;
     keep_log = 0;
@@ -175,6 +186,7 @@ class tb_core;
     for (int t = 0; t < 2; t++) begin
       for (int c = 0; c < 6; c++) rpl[t][c] = 0;
       misses[t] = 0; stalls[t] = 0; rsp_data[t] = 0; rsp_total[t] = 0;
+      atomics[t] = 0; sc_fails[t] = 0;
     end
   endfunction
 
@@ -188,8 +200,9 @@ class tb_core;
       disp_list[t].delete();
       freq_v[t] = 0; flushing[t] = 0;
       last_fence_commit[t] = -1000; last_atomic_done[t] = -1000;
-      resv_v[t] = 0;
     end
+    m.resv_reset();
+    windows.delete();
     spend.delete();
     hist.delete();
     st_log.delete();
@@ -258,9 +271,9 @@ class tb_core;
   function void push(tb_op op);
     longint unsigned pa;
     int e;
-    e = m.translate(op.thr, op.va, op.kind != K_LD, pa);
+    e = m.translate(op.thr, op.va, op.store_perm(), pa);
     op.pa = (e < 0) ? pa : op.va;
-    if (op.kind != K_LD && op.kind != K_FENCE && e < 0 && !crosses(op.va, op.size)) m.note_writer(op.thr, op.pa, op.nbytes());
+    if (op.writes_memory() && e < 0 && !op.misaligned()) m.note_writer(op.thr, op.pa, op.nbytes());
     prog[op.thr].push_back(op);
   endfunction
 
@@ -360,7 +373,12 @@ class tb_core;
       if (kind == 2 && cause != LW_RPL_TLB_MISS) fail($sformatf("%s store replay cause %0d", who, cause));
       return;
     end
-    if (kind == 2 && (cause == LW_RPL_TLB_MISS || cause == LW_RPL_BUSY)) return;
+    if (kind == 2 && cause == LW_RPL_BUSY) begin
+      if (!line_locked_during(r.op.pa >> 6, r.issue_cycle))
+        fail($sformatf("%s replayed busy with no atomic on its line in flight since its issue in cycle %0d", who, r.issue_cycle));
+      return;
+    end
+    if (kind == 2 && cause == LW_RPL_TLB_MISS) return;
     if (r.order_must) begin
       if (!(kind == 2 && cause == LW_RPL_ORDER))
         fail($sformatf("%s issued behind an uncommitted FENCE or unperformed atomic, expected replay order, got kind %0d cause %0d", who, kind, cause));
@@ -375,6 +393,19 @@ class tb_core;
       fail($sformatf("%s partly covered by older store rob %0d, expected replay fwd_partial, got kind %0d cause %0d", who, r.fwd_store.rob, kind, cause));
     if (kind == 2 && cause == LW_RPL_FWD && !r.fwd_ok && r.fwd_must != 2)
       fail($sformatf("%s replayed fwd_partial with no overlapping store of its thread", who));
+  endfunction
+
+  // A lock lies between an atomic's issue and its answer.
+  function bit line_locked_during(longint unsigned line, int from);
+    foreach (windows[i])
+      if (windows[i].line == line && windows[i].issue <= cycle && (windows[i].done < 0 || windows[i].done >= from)) return 1;
+    return 0;
+  endfunction
+
+  function void close_window(tb_op op);
+    foreach (windows[i])
+      if (windows[i].op == op && windows[i].done < 0) windows[i].done = cycle;
+    while (windows.size() > 0 && windows[0].done >= 0 && windows[0].done < cycle - 64) void'(windows.pop_front());
   endfunction
 
   // An older store of the thread whose address was not known early enough excuses a stale value.
@@ -437,6 +468,7 @@ class tb_core;
     case (kind)
       LW_SRSP_DONE: begin
         last_progress = cycle;
+        if (op.is_atomic()) op.atomic_taken = 1;
         if (keep_data_log && op.kind == K_ST) store_log_cycle.push_back(cycle);
         if (op.kind == K_ST) begin
           tb_st_rec s;
@@ -452,11 +484,19 @@ class tb_core;
       end
       LW_SRSP_REPLAY: begin
         op.hold_until = cycle + rnd(backoff_max + 1);
-        if (op.kind != K_ST) op.atomic_issued = 0;
+        if (op.is_atomic()) begin
+          op.atomic_issued = 0;
+          close_window(op);
+        end
       end
       default: begin
         op.excepted = 1;
         op.exc_cause = cause;
+        // the exception ends the atomic, so the trap may flush it
+        if (op.is_atomic()) begin
+          op.atomic_issued = 0;
+          close_window(op);
+        end
       end
     endcase
   endfunction
@@ -499,6 +539,7 @@ class tb_core;
         break;
       end
     if (op == null) fail($sformatf("atomic late answer T%0d rob %0d sq %0d with no atomic outstanding", t, s_late_rob, s_late_sq_idx));
+    if (!op.atomic_taken) fail($sformatf("late answer for %s came before its store response", opname(op)));
     atomic_result(op, s_late_data);
   endfunction
 
@@ -514,20 +555,26 @@ class tb_core;
     op.value = data;
     last_atomic_done[op.thr] = cycle;
     last_progress = cycle;
+    atomics[op.thr]++;
+    close_window(op);
+    // every committed store of the thread was written before the atomic executed
+    m.thread_drained(op.thr, cycle);
     case (op.kind)
       K_LR: begin
         expv = extend(old, op.size, 1);
         if (ex && data != expv) fail($sformatf("%s returned %h, expected %h", opname(op), data, expv));
-        resv[op.thr] = op.pa;
-        resv_v[op.thr] = 1;
+        m.resv_set(op.thr, op.pa, cycle);
       end
       K_SC: begin
-        if (data > 1) fail($sformatf("%s result %h", opname(op), data));
+        string why;
+        if (data > 1) fail($sformatf("%s result %h, only 0 and 1 are defined", opname(op), data));
         if (data == 0) begin
-          if (!resv_v[op.thr] || resv[op.thr] != op.pa) fail($sformatf("%s succeeded with no reservation", opname(op)));
+          why = m.sc_refusal(op.thr, op.pa, op.last_issue);
+          if (why != "") fail($sformatf("%s succeeded, %s", opname(op), why));
           for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = op.data[i*8 +: 8];
-        end
-        resv_v[op.thr] = 0;
+          m.atomic_written(op.thr, op.pa, op.last_issue, cycle);
+        end else sc_fails[op.thr]++;
+        m.resv_clear(op.thr);
       end
       default: begin
         expv = extend(old, op.size, 1);
@@ -546,6 +593,7 @@ class tb_core;
           default:     nv = (extend(old, op.size, 0) > extend(op.data, op.size, 0)) ? a : b;
         endcase
         for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = nv[i*8 +: 8];
+        m.atomic_written(op.thr, op.pa, op.last_issue, cycle);
       end
     endcase
   endfunction
@@ -686,8 +734,15 @@ class tb_core;
     if (op.kind == K_ST && overlap(op.pa, op.nbytes(), trace_pa, 1))
       $display("core trace %0d: commit %s pa %h data %h", cycle, opname(op), op.pa, op.data);
     if (robq[t].size() == 0 || robq[t][0] != op) fail($sformatf("commit of %s out of order", opname(op)));
-    if (op.kind == K_ST) m.commit_store(op);
-    if (op.kind == K_FENCE) last_fence_commit[t] = cycle;
+    if (op.is_atomic() && !op.atomic_done) fail($sformatf("commit of %s accepted before its late answer", opname(op)));
+    if (op.kind == K_ST) begin
+      m.commit_store(op);
+      m.store_committed(t, op.pa, cycle);
+    end
+    if (op.kind == K_FENCE) begin
+      last_fence_commit[t] = cycle;
+      m.thread_drained(t, cycle);
+    end
     void'(robq[t].pop_front());
     op.committed = 1;
     op.commit_cycle = cycle;
@@ -720,10 +775,10 @@ class tb_core;
     r.issue_cycle = cycle;
     r.pipe = p;
     r.due = cycle + (is_store ? 3 : 4);
-    e = m.translate(op.thr, op.va, is_store, pa);
+    e = m.translate(op.thr, op.va, op.store_perm(), pa);
     if (e < 0) op.pa = pa;
     r.tlb_ok = sv39(op.thr);
-    if (crosses(op.va, op.size)) r.exp_exc = LW_EXC_MISALIGN;
+    if (op.misaligned()) r.exp_exc = LW_EXC_MISALIGN;
     else if (e >= 0) begin
       r.exp_exc = e;
       r.fault_tlb_ok = sv39(op.thr);
@@ -786,8 +841,17 @@ class tb_core;
       if (op.first_issue < 0) op.first_issue = cycle;
       op.last_issue = cycle;
       op.issues++;
-      if (op.kind != K_ST) op.atomic_issued = 1;
       spend.push_back(make_pend(op, 0, 1));
+      if (op.is_atomic()) begin
+        tb_atomic_window w;
+        op.atomic_issued = 1;
+        op.atomic_taken = 0;
+        w = new();
+        w.line = op.pa >> 6;
+        w.issue = cycle;
+        w.op = op;
+        windows.push_back(w);
+      end
     end
   endfunction
 
@@ -1123,7 +1187,7 @@ class tb_core;
         case (h.kind)
           K_ST: ready = h.addr_done;
           K_FENCE: ready = 1;
-          default: ready = h.atomic_done;
+          default: ready = h.atomic_done || (early_atomic_commit && h.atomic_taken);
         endcase
         if (!ready) continue;
         d_cmt_st_valid = 1;

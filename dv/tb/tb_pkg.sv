@@ -19,6 +19,11 @@ localparam longint unsigned SHARE_BASE = 64'h0000_0400_0000;
 localparam longint unsigned MONO_BASE  = 64'h0000_0800_0000;  // words read as zero at reset
 localparam longint unsigned MONO_END   = 64'h0000_0900_0000;
 
+// COUNTER BLOCK
+localparam int ATOMIC_COUNTER  = 12;  // atomics answered on the late port
+localparam int SC_FAIL_COUNTER = 13;  // SCs answered 1
+localparam int COUNTERS        = 14;
+
 typedef enum int {K_LD, K_ST, K_FENCE, K_LR, K_SC, K_AMO} kind_e;
 
 // RANDOM SOURCE
@@ -127,6 +132,7 @@ class tb_op;
   int rsp_kind, rsp_cause, rsp_cycle, rsp_count;
   int disp_cycle, commit_cycle;
   bit atomic_issued, atomic_done;
+  bit atomic_taken;    // store response done seen for the current issue
   int replays;
   int kinds_seen;
   int first_kind, first_cause;
@@ -149,6 +155,7 @@ class tb_op;
     first_issue = -1; last_issue = -1; issues = 0; value_issue = -1; hold_until = 0;
     want_issue = 0; rsp_kind = -1; rsp_cause = -1; rsp_cycle = -1; rsp_count = 0;
     disp_cycle = -1; commit_cycle = -1; atomic_issued = 0; atomic_done = 0; replays = 0;
+    atomic_taken = 0;
     kinds_seen = 0; first_kind = -1; first_cause = -1;
   endfunction
 
@@ -158,6 +165,25 @@ class tb_op;
 
   function bit is_store_class();
     return kind != K_LD;
+  endfunction
+
+  function bit is_atomic();
+    return kind == K_LR || kind == K_SC || kind == K_AMO;
+  endfunction
+
+  // Atomics must be naturally aligned, other accesses only stay inside a line.
+  function bit misaligned();
+    if (is_atomic()) return (va & longint'(nbytes() - 1)) != 0;
+    return crosses(va, size);
+  endfunction
+
+  function bit writes_memory();
+    return kind == K_ST || kind == K_SC || kind == K_AMO;
+  endfunction
+
+  // LR is translated as a load, SC and AMO as stores.
+  function bit store_perm();
+    return kind != K_LD && kind != K_LR;
   endfunction
 endclass
 
@@ -187,10 +213,21 @@ class tb_model;
   bit mxr[2];
   pte_t pt[longint unsigned];
 
+  // reservations
+  bit resv_v[2];
+  longint unsigned resv_line[2];
+  int resv_at[2];      // cycle of the LR's late answer
+  int resv_cut[2];     // first cycle by which the reservation is known to be cleared
+  string resv_why[2];
+  int wr_thr[$];       // committed stores to a reserved line, not yet known to be written
+  longint unsigned wr_line[$];
+  int wr_cycle[$];
+
   function new();
     for (int t = 0; t < 2; t++) begin
       satp_mode[t] = 0; asid[t] = 0; priv[t] = 3; sum[t] = 0; mxr[t] = 0;
     end
+    resv_reset();
   endfunction
 
   function byte unsigned rd(longint unsigned pa);
@@ -250,6 +287,77 @@ class tb_model;
       else last0[op.pa + longint'(i)] = op.data[i*8 +: 8];
     end
     if (is_mono(op.pa, op.nbytes())) mono_seen(op.pa, op.data);
+  endfunction
+
+  // RESERVATIONS
+  // The block's events are seen only at the ports, so a reservation counts as cleared
+  // only when the clearing event provably fell between the LR and the SC. An event that
+  // may have come first is ignored and the SC may then fail or succeed.
+  function void resv_reset();
+    for (int t = 0; t < 2; t++) begin
+      resv_v[t] = 0;
+      resv_cut[t] = 1 << 30;
+    end
+    wr_thr.delete();
+    wr_line.delete();
+    wr_cycle.delete();
+  endfunction
+
+  function void resv_set(int t, longint unsigned pa, int now);
+    resv_v[t] = 1;
+    resv_line[t] = pa >> 6;
+    resv_at[t] = now;
+    resv_cut[t] = 1 << 30;
+    resv_why[t] = "";
+  endfunction
+
+  function void resv_clear(int t);
+    resv_v[t] = 0;
+    resv_cut[t] = 1 << 30;
+  endfunction
+
+  // An event on the line that started after the LR answered and was over by cycle now.
+  function void resv_hit(int t, longint unsigned line, int since, int now, string why);
+    if (!resv_v[t] || resv_line[t] != line || since <= resv_at[t] || now >= resv_cut[t]) return;
+    resv_cut[t] = now;
+    resv_why[t] = why;
+  endfunction
+
+  // probe answered or ReleaseData presented
+  function void line_lost(longint unsigned line, int since, int now, string why);
+    for (int t = 0; t < 2; t++) resv_hit(t, line, since, now, why);
+  endfunction
+
+  // SC or AMO of thread t written, issued in cycle since
+  function void atomic_written(int t, longint unsigned pa, int since, int now);
+    resv_hit(1 - t, pa >> 6, since, now, $sformatf("thread %0d atomic issued in cycle %0d and answered in cycle %0d", t, since, now));
+  endfunction
+
+  function void store_committed(int t, longint unsigned pa, int now);
+    if (!resv_v[1 - t] || resv_line[1 - t] != (pa >> 6)) return;
+    wr_thr.push_back(t);
+    wr_line.push_back(pa >> 6);
+    wr_cycle.push_back(now);
+  endfunction
+
+  // A FENCE commit or an atomic answer of thread t: its earlier committed stores are written.
+  function void thread_drained(int t, int now);
+    for (int i = wr_thr.size() - 1; i >= 0; i--) begin
+      if (wr_thr[i] != t || wr_cycle[i] >= now) continue;
+      resv_hit(1 - t, wr_line[i], wr_cycle[i], now,
+               $sformatf("thread %0d store committed in cycle %0d and written by cycle %0d", t, wr_cycle[i], now));
+      wr_thr.delete(i);
+      wr_line.delete(i);
+      wr_cycle.delete(i);
+    end
+  endfunction
+
+  // Empty when an SC of thread t issued in cycle issue may succeed, else the reason it may not.
+  function string sc_refusal(int t, longint unsigned pa, int issue);
+    if (!resv_v[t]) return "no reservation since the thread's last SC";
+    if (resv_line[t] != (pa >> 6)) return $sformatf("reservation is on line %h", resv_line[t] << 6);
+    if (resv_cut[t] < issue) return $sformatf("reservation cleared before the SC issued: %s", resv_why[t]);
+    return "";
   endfunction
 
   // TRANSLATION
@@ -601,6 +709,7 @@ class tb_l2;
     // release channel
     if (s_rel_valid && s_rel_ready) take_release();
     if (s_rel_valid && s_rel_op == LW_REL_DATA) begin
+      m.line_lost(s_rel_addr >> 6, cycle, cycle, $sformatf("ReleaseData presented in cycle %0d", cycle));
       if (!rel_pending.exists(s_rel_addr >> 6)) trace(s_rel_addr >> 6, $sformatf("ReleaseData presented, source %0d", s_rel_source));
       rel_pending[s_rel_addr >> 6] = 1;
       release_seen_valid[s_rel_addr >> 6] = cycle;
@@ -736,6 +845,7 @@ class tb_l2;
     end
     if (dd != 0) dir[line] = (param == 1) ? 1 : 0;
     p.answer_op = op; p.answer_param = param; p.answer_cycle = cycle;
+    m.line_lost(line, p.sent_cycle, cycle, $sformatf("probe sent in cycle %0d and answered in cycle %0d", p.sent_cycle, cycle));
     foreach (prb_out[i]) if (prb_out[i] == p) begin prb_out.delete(i); break; end
     prb_done.push_back(p);
     if (prb_done.size() > 256) void'(prb_done.pop_front());

@@ -908,12 +908,12 @@ task automatic t_csr_regs();
   csr_read(LW_CSR_MSHR_FLOOR, v); if (v != 64'h4) $fatal(1, "csr_regs: MSHR_FLOOR reset %h", v);
   csr_read(LW_CSR_STATUS, v); if (v != 0) $fatal(1, "csr_regs: STATUS reset %h", v);
   for (int t = 0; t < 2; t++)
-    for (int k = 0; k < LW_CNT_NUM; k++) begin
+    for (int k = 0; k < COUNTERS; k++) begin
       csr_read((t ? LW_CSR_CNT_T1 : LW_CSR_CNT_T0) + 8 * k, v);
       if (v != 0) $fatal(1, "csr_regs: thread %0d counter %0d reset %h", t, k, v);
     end
   csr_read(12'h020, v); if (v != 0) $fatal(1, "csr_regs: unused offset 0x020 reads %h", v);
-  csr_read(12'h160, v); if (v != 0) $fatal(1, "csr_regs: unused offset 0x160 reads %h", v);
+  csr_read(12'h170, v); if (v != 0) $fatal(1, "csr_regs: unused offset 0x170 reads %h", v);
   csr_read(12'hFF8, v); if (v != 0) $fatal(1, "csr_regs: unused offset 0xFF8 reads %h", v);
 
   // masks and floor

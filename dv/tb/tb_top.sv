@@ -713,11 +713,13 @@ module tb_top;
     for (int t = 0; t < 2; t++) begin
       int base;
       base = t ? LW_CSR_CNT_T1 : LW_CSR_CNT_T0;
-      for (int k = LW_CNT_RPL_TLB; k < LW_CNT_NUM; k++) begin
+      for (int k = LW_CNT_RPL_TLB; k < COUNTERS; k++) begin
         csr_read(base + 8 * k, v);
         if (k <= LW_CNT_RPL_BUSY) expv = core.rpl[t][k - LW_CNT_RPL_TLB];
         else if (k == LW_CNT_MISSES) expv = core.misses[t];
-        else expv = core.stalls[t];
+        else if (k == LW_CNT_DISP_STALL) expv = core.stalls[t];
+        else if (k == ATOMIC_COUNTER) expv = core.atomics[t];
+        else expv = core.sc_fails[t];
         if (v != expv) $fatal(1, "thread %0d counter %0d reads %0d, the model counted %0d", t, k, v, expv);
       end
     end
