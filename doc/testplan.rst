@@ -62,6 +62,26 @@ each thread or a virtual core writes. It predicts or checks the following.
   committed, so the block has to report it. A committed load is checked again at commit.
 * Late answers. A load answered miss gets exactly one late answer, after its miss
   response, and none once it is flushed.
+* Atomics. An LR is translated with read permission, an SC or AMO with store permission,
+  and an atomic whose address is not a multiple of its size must take the misaligned
+  exception before any translation result. A done atomic gets exactly one late answer,
+  not before its store response, and an atomic that replayed or trapped gets none. LR and
+  AMO data is the old word, W sign-extended, and memory takes the AMO result or the data
+  of an SC that answered 0. An SC answers 0 or 1. Its commit must be refused until its
+  late answer.
+* Reservations. The model keeps each thread's reservation line and the cycle of the LR's
+  late answer. An SC that answers 0 fails the run when the thread has had no LR since its
+  last SC, when the LR named another line, or when one of these events provably fell
+  between that late answer and the SC's issue: a probe of the line sent after the answer
+  and answered before the issue, ReleaseData of the line presented after the answer, a
+  successful SC or an AMO of the other thread to the line issued after the answer and
+  answered before the issue, or a store of the other thread to the line committed after
+  the answer and known to be written (its thread committed a FENCE or got an atomic
+  answered) before the issue. An event that may have come first leaves either answer
+  allowed. Directed tests require an SC to answer 0 when nothing touched its line since
+  the LR.
+* Busy. A load may replay busy only while an atomic to its line is between its issue and
+  its late answer at some point from the load's issue to its response.
 * Order violations. A report must name an uncommitted load of the thread, at most once,
   and never after a flush. In ``st_ld_violation`` every report must also be explained by an
   older overlapping store that resolved after the load took its address.
@@ -72,9 +92,10 @@ each thread or a virtual core writes. It predicts or checks the following.
   drains the committed stores, the link is left idle for 64 cycles, and the L2 probes
   every line it ever granted to N. The L2 image must then match the model byte for byte.
   A byte written by both threads must hold the last store of one of them.
-* Counters. ``csr_regs`` and the random tests read the event counters after the drain and
-  compare them with the responses counted on the ports. Occupancy counters must read zero
-  when idle.
+* Counters. ``csr_regs``, the atomics tests and the random tests read the event counters
+  after the drain and compare them with the responses counted on the ports, including the
+  atomics answered on the late port and the SCs answered 1. Occupancy counters must read
+  zero when idle.
 
 The L2 model flags as a protocol error: an acquire source reused before the last beat of
 its grant, a second acquire for a line whose acquire is not fully granted, an acquire while
@@ -103,6 +124,16 @@ The interface specification leaves a few choices open. We assume:
 * Probe toS may leave the line in I or S. Tests only rely on the answer op.
 * Because the L2 must sink releases, the L2 model holds a presented ReleaseData for at
   most 48 cycles (64 in ``dropped_release_pending_miss``) and then takes it.
+* A probe to a line that is neither held by an LR nor locked begins its answer within
+  32 cycles of being offered, when the L2 model takes release messages at once. The
+  atomics tests add this allowance to the 64-cycle hold and lock limits. Probe waits are
+  measured from the first cycle ``prb_valid`` presents the probe to the first cycle
+  ``rel_valid`` presents its ProbeAck or ProbeAckData.
+* The spin lock bound allows, per increment, both threads' holds (128 cycles), one probe
+  behind a hold and a lock (160 cycles), two refills at the L2 model's latency plus 32
+  cycles, and 100 cycles for the LR, SC, load, store and release of the critical section.
+* An SC whose reservation is valid, on its line, and untouched since the LR, to a line
+  still in M, is expected to succeed. The specification only says when it may succeed.
 * For ``isolation`` the time from a thread-0 miss to its MSHR is the number of cycles
   between the first issue of the load and the issue that was answered miss, measured on
   the response ports. It is zero when the first issue gets an MSHR, and one
@@ -184,7 +215,43 @@ tlb_sv39                     Sv39 pages and a 2 MiB page, permission, A, U and P
 random_s1 .. random_s4       random sizes and alignments on both threads with back-pressure,
                              adding virtual-core writes and probes (s2), fences, S/E/M grants
                              and flushes (s3), atomics and way mask and floor changes (s4)
+lr_sc_success                LR.W, LR.D and SC on missing, S, E and M lines of both threads,
+                             every SC answers 0, the LR sends GetM for a missing line and
+                             Upgrade for an S line and nothing otherwise, commits are
+                             presented early and must wait for the late answer
+sc_fail_store                the SC answers 1 after the other thread's store, byte store or AMO
+                             to its line, and 0 after a store to another line
+sc_fail_probe                the SC answers 1 after a toN or toS probe answered between LR and
+                             SC, a probe behind the LR's hold waits at most 64 cycles plus the
+                             allowance, 128 when it races the SC
+sc_fail_evict                16 refills of the other thread in the reservation line's set
+                             present its ReleaseData, the SC then answers 1, D and W sizes
+amo_all                      the nine AMO functions in W and D on missing lines (one GetM), S
+                             lines (one Upgrade) and E and M hits (no acquire), operands of
+                             both signs, old value and memory checked against the model
+amo_partial_drain            32 AMO.W against a byte, halfword or word store of the other thread
+                             to the other half of the same 8-byte word, issued 0 to 7 cycles
+                             after the store commits, on M and S lines, both updates kept
+lrsc_spin_lock               both threads take an LR/SC lock 16 times each and increment a
+                             shared counter while the L2 probes the lock and counter lines,
+                             the critical sections read each count from 0 to 31 once, the
+                             final count is 32, the run stays within the bound above and
+                             every probe waits at most 128 cycles plus the allowance
+probe_locked_line            32 probes offered 0 to 15 cycles after an AMO issues, with the
+                             other thread loading the line, each waits at most 64 cycles plus
+                             the allowance, at least four are offered while the AMO is in flight
+atomic_exceptions            misaligned LR, SC and AMO in W and D, inside a line and crossing
+                             it, access faults above the physical width, Sv39 permission, A,
+                             D, U, MXR and PPN faults, misaligned before a page fault
+atomic_counters              atomics and SC failures per thread read as the model counts, a
+                             trapped AMO is not counted, both counters clear on any write
+random_a1, random_a2         random traffic as in s1 and s3 with 8% and 12% atomics on the
+                             thread's own lines and on its half of shared lines, half or more
+                             as LR/SC pairs, misaligned atomics at a low rate, probes
 ============================ ===================================================================
+
+The atomics tests fail on a build without the atomics unit, where every atomic answers its
+issue with an access fault. They are listed as known failures until the unit is built.
 
 Cover points
 ------------
@@ -194,7 +261,10 @@ not only recorded: same-cycle store and load issue, same-cycle double miss, Rele
 presented for a dirty victim, ReleaseData completed before a crossing probe, an acquire in
 flight when the crossing probe is sent, the Upgrade sent for an S line, thread 1 holding
 a full queue half with a refused slot, a committed store waiting when reset is asserted,
-and a walk in flight when SFENCE.VMA is sent. Random tests print their counts of order
+a walk in flight when SFENCE.VMA is sent, ReleaseData of a reservation line after its LR,
+a probe reaching the lock lines during the spin, four probes offered while an AMO is in
+flight, 16 AMOs issued within 16 cycles of the other thread's store commit, and an atomic
+answered on each thread in the random atomics runs. Random tests print their counts of order
 violations, flushes and acquires.
 
 Not covered yet
@@ -203,8 +273,15 @@ Not covered yet
 * No functional coverage is collected. Bank replays, way choice, MSHR floor and cap, the
   write-back buffer share and bank fairness are not observed directly, only through the
   isolation and fairness figures.
-* Atomics appear only in ``random_s4`` at a low rate. The SC after an eviction of its
-  reservation by the other thread's refill is not built.
+* The atomics tests have not passed yet, because the atomics unit is not in this build.
+  They have been seen to fail at the first atomic, which answers with an access fault.
+* Whether a probe met a locked line is inferred from its timing against the AMO's issue
+  and answer. The lock itself is not visible at the ports. Busy replays are counted and
+  printed by ``probe_locked_line`` but not required.
+* An SC that took an exception is assumed to leave the reservation as it was, and the model
+  then allows either answer for the next SC.
+* A load behind an issued atomic that has no late answer yet may replay order or answer,
+  because the specification says "not yet done" there. Its value is still checked.
 * Ordering-hazard reports after probes and evictions are accepted whenever they name a
   live load. Whether a required report is missing is caught only through CoRR and stale
   values reaching commit.

@@ -1282,6 +1282,19 @@ task automatic run_test(string name);
     "random_s2":                   random_run(2);
     "random_s3":                   random_run(3);
     "random_s4":                   random_run(4);
+    // atomics
+    "lr_sc_success":               begin t_lr_sc_success(); counters = 1; end
+    "sc_fail_store":               begin t_sc_fail_store(); counters = 1; end
+    "sc_fail_probe":               begin t_sc_fail_probe(); counters = 1; end
+    "sc_fail_evict":               begin t_sc_fail_evict(); counters = 1; end
+    "amo_all":                     begin t_amo_all(); counters = 1; end
+    "amo_partial_drain":           begin t_amo_partial_drain(); counters = 1; end
+    "lrsc_spin_lock":              begin t_lrsc_spin_lock(); counters = 1; end
+    "probe_locked_line":           begin t_probe_locked_line(); counters = 1; end
+    "atomic_exceptions":           begin t_atomic_exceptions(); counters = 1; end
+    "atomic_counters":             begin t_atomic_counters(); counters = 1; end
+    "random_a1":                   random_atomic_run(1);
+    "random_a2":                   random_atomic_run(2);
     default: $fatal(1, "unknown test %s", name);
   endcase
   if (name.substr(0, 6) != "random_") drain_and_check(counters);

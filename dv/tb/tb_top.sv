@@ -930,6 +930,7 @@ module tb_top;
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_atomics.svh"
 
   // TEST SELECTION
   initial begin
