@@ -127,7 +127,7 @@ task automatic t_lr_sc_success();
         idx++;
       end
   core.early_atomic_commit = 0;
-  $display("lr_sc_success: %0d LR/SC pairs succeeded on missing, S, E and M lines, commits refused prior the late answer", ok);
+  $display("lr_sc_success: %0d LR/SC pairs succeeded on missing, S, E and M lines, commits refused before the late answer", ok);
 endtask
 
 task automatic t_sc_fail_store();
@@ -174,7 +174,7 @@ task automatic t_sc_fail_probe();
     make_dirty(0, x + 56, rnd64());
     lr = atomic(0, K_LR, a, sz, 0);
     if (v < 4) begin
-      // the probe is answered prior the SC issues
+      // the probe is answered before the SC issues
       expect_done(lr, "sc_fail_probe");
       p = l2.push_probe(line_of(x), v < 2 ? LW_PRB_TON : LW_PRB_TOS, -1, -1, 3);
       wait_probe(p);
@@ -346,12 +346,15 @@ task automatic spin_thread(int t, longint unsigned lock, longint unsigned counte
   spin_done[t] = 1;
 endtask
 
-task automatic spin_prober(longint unsigned lock, longint unsigned counter, output int sent);
+// The prober also stops a run that passes its bound, so a livelock fails early.
+task automatic spin_prober(longint unsigned lock, longint unsigned counter, int start, int bound, output int sent);
   sent = 0;
   while (!(spin_done[0] && spin_done[1])) begin
     longint unsigned line;
     tb_probe p;
     wait_cycles(100 + rnd(100));
+    if (cyc - start > bound)
+      $fatal(1, "lrsc_spin_lock: %0d increments done after %0d cycles, bound %0d", spin_seen.size(), cyc - start, bound);
     line = (rnd(4) == 0) ? line_of(counter) : line_of(lock);
     if (!l2.line_quiet(line) || l2.get_dir(line) == 0) continue;
     p = l2.push_probe(line, rnd(2) ? LW_PRB_TON : LW_PRB_TOS);
@@ -386,7 +389,7 @@ task automatic t_lrsc_spin_lock();
   fork
     spin_thread(0, lock, counter, n);
     spin_thread(1, lock, counter, n);
-    spin_prober(lock, counter, probes);
+    spin_prober(lock, counter, start, bound, probes);
   join
   if (cyc - start > bound) $fatal(1, "lrsc_spin_lock: %0d increments took %0d cycles, bound %0d", 2 * n, cyc - start, bound);
   worst = probe_waits(start, HOLD_MAX + LOCK_MAX + PROBE_SLACK, "lrsc_spin_lock", count);
@@ -487,7 +490,7 @@ task automatic t_atomic_exceptions();
   for (int i = 0; i < 7; i++)
     for (int sz = 2; sz < 4; sz++)
       foreach (kinds[k]) atomic_case(0, kinds[k], va + longint'(i) * 4096 + longint'(64 * (sz * 3 + k)), sz, names[i]);
-  // misaligned comes prior the page fault
+  // misaligned comes before the page fault
   foreach (kinds[k]) atomic_case(0, kinds[k], va + 4096 + 64'h204, 3, "misaligned on a read-only page");
   // with MXR an LR may read an execute-only page
   model.mxr[0] = 1;
