@@ -274,7 +274,9 @@ Not covered yet
   write-back buffer share and bank fairness are not observed directly, only through the
   isolation and fairness figures.
 * The atomics tests have not passed yet, because the atomics unit is not in this build.
-  They have been seen to fail at the first atomic, which answers with an access fault.
+  They have been seen to fail at the first atomic, which answers with an access fault, so
+  none of their steps after that atomic has run yet. The reservation rules of the model
+  were exercised only with synthetic events outside the test list.
 * Whether a probe met a locked line is inferred from its timing against the AMO's issue
   and answer. The lock itself is not visible at the ports. Busy replays are counted and
   printed by ``probe_locked_line`` but not required.
