@@ -104,6 +104,7 @@ class tb_core;
   longint unsigned stalls[2];
   longint unsigned atomics[2];
   longint unsigned sc_fails[2];
+  int sc_must_fail[2];   // SCs the reservation rules required to fail
   longint unsigned rsp_data[2];
   longint unsigned rsp_total[2];
   int ordv_count[2];
@@ -186,7 +187,7 @@ class tb_core;
     for (int t = 0; t < 2; t++) begin
       for (int c = 0; c < 6; c++) rpl[t][c] = 0;
       misses[t] = 0; stalls[t] = 0; rsp_data[t] = 0; rsp_total[t] = 0;
-      atomics[t] = 0; sc_fails[t] = 0;
+      atomics[t] = 0; sc_fails[t] = 0; sc_must_fail[t] = 0;
     end
   endfunction
 
@@ -568,8 +569,9 @@ class tb_core;
       K_SC: begin
         string why;
         if (data > 1) fail($sformatf("%s result %h, only 0 and 1 are defined", opname(op), data));
+        why = m.sc_refusal(op.thr, op.pa, op.last_issue);
+        if (why != "") sc_must_fail[op.thr]++;
         if (data == 0) begin
-          why = m.sc_refusal(op.thr, op.pa, op.last_issue);
           if (why != "") fail($sformatf("%s succeeded, %s", opname(op), why));
           for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = op.data[i*8 +: 8];
           m.atomic_written(op.thr, op.pa, op.last_issue, cycle);

@@ -612,8 +612,9 @@ task automatic random_atomic_run(int mode);
   ra_gen(0, n, atomic_pct, pair_pct);
   ra_gen(1, n, atomic_pct, pair_pct);
   wait_core_idle("random atomics");
-  $display("random: T0 %0d commits, T1 %0d commits, %0d/%0d atomics answered, %0d/%0d SC failures, %0d/%0d order violations, %0d/%0d flushes, %0d acquires",
+  $display("random: T0 %0d commits, T1 %0d commits, %0d/%0d atomics answered, %0d/%0d SC failures (%0d/%0d required by the model), %0d/%0d order violations, %0d/%0d flushes, %0d acquires",
            core.commits[0], core.commits[1], core.atomics[0], core.atomics[1], core.sc_fails[0], core.sc_fails[1],
+           core.sc_must_fail[0], core.sc_must_fail[1],
            core.ordv_count[0], core.ordv_count[1], core.flush_count[0], core.flush_count[1], l2.acq_ops.size());
   if (core.atomics[0] == 0 || core.atomics[1] == 0) $fatal(1, "random atomics: a thread had no atomic answered");
   drain_and_check(1);
