@@ -78,6 +78,20 @@ class tb_core;
   bit hold_flush;
   int offset_mode;     // 0 random split, 1 zero offset
 
+  // commit pairing, off in the original tests so their random streams are unchanged
+  bit commit_pair;           // a store commits with the loads ahead of it
+  int commit_flagged_pct;    // percent of chances to present a reported head load
+  bit cmt_order_soft;        // record a slot order breach instead of failing at once
+  int cmt_order_errors;
+  int cmt_order_cycle;
+  tb_op cmt_order_op;
+  bit force_cmt_v;
+  tb_op force_cmt_ld, force_cmt_st;
+  int force_cmt_cycle;
+  bit force_cmt_ld_ok, force_cmt_st_ok;
+  int paired_commits, flagged_commits, flagged_pairs;
+  int flush_delay;           // extra cycles between a report and its flush
+
   // flush requests
   bit freq_v[2]; int freq_rob[2]; int freq_at[2]; bit freq_trap[2];
   bit flushing[2];
@@ -167,6 +181,15 @@ class tb_core;
     offset_mode = 0;
     keep_log = 0;
     keep_data_log = 0;
+    commit_pair = 0;
+    commit_flagged_pct = 0;
+    cmt_order_soft = 0;
+    cmt_order_errors = 0;
+    force_cmt_v = 0;
+    paired_commits = 0;
+    flagged_commits = 0;
+    flagged_pairs = 0;
+    flush_delay = 0;
     reset_state();
     clear_stats();
   endfunction
@@ -433,6 +456,12 @@ class tb_core;
       fail($sformatf("store response names T%0d rob %0d sq %0d, issued %s sq %0d", s_st_rsp_thread, s_st_rsp_rob, s_st_rsp_sq_idx, opname(op), op.sq));
     kind = s_st_rsp_kind;
     cause = s_st_rsp_cause;
+    op.rsp_count++;
+    op.kinds_seen |= 1 << kind;
+    if (op.first_kind < 0) begin
+      op.first_kind = kind;
+      op.first_cause = cause;
+    end
     check_kind(r, kind, cause, 0);
     case (kind)
       LW_SRSP_DONE: begin
@@ -593,7 +622,7 @@ class tb_core;
     if (!freq_v[t] || rob_older(rb, freq_rob[t])) begin
       freq_v[t] = 1;
       freq_rob[t] = rb;
-      freq_at[t] = cycle + rnd(3);
+      freq_at[t] = cycle + rnd(3) + flush_delay;
       freq_trap[t] = 0;
     end
   endfunction
@@ -704,9 +733,55 @@ class tb_core;
     end
     if (d_cmt_ld_valid[1] && s_cmt_ld_ready[1] && d_cmt_ld_valid[0] && !s_cmt_ld_ready[0] && d_cmt_ld_thread[0] == d_cmt_ld_thread[1])
       fail("load commit slot 1 accepted without slot 0 of the same thread");
-    for (int s = 0; s < 2; s++)
-      if (d_cmt_ld_valid[s] && s_cmt_ld_ready[s]) commit_load(cmt_slot[s]);
-    if (d_cmt_st_valid && s_cmt_st_ready) commit_store(cmt_slot[2]);
+    begin
+      bit take[3];
+      commit_order(take);
+      if (force_cmt_v && force_cmt_cycle == cycle) begin
+        force_cmt_ld_ok = s_cmt_ld_ready[0];
+        force_cmt_st_ok = s_cmt_st_ready;
+        force_cmt_v = 0;
+      end
+      for (int s = 0; s < 2; s++)
+        if (take[s]) commit_load(cmt_slot[s]);
+      if (take[2]) commit_store(cmt_slot[2]);
+    end
+  endfunction
+
+  // COMMIT SLOT ORDER
+  // A slot may be accepted only when every older slot of its thread presented in the same
+  // cycle is accepted too. Program order among the slots comes from the ROB queue.
+  function int rob_pos(int t, tb_op op);
+    for (int i = 0; i < robq[t].size(); i++) if (robq[t][i] == op) return i;
+    return -1;
+  endfunction
+
+  function void commit_order(output bit take[3]);
+    bit v[3], ok[3];
+    int thr[3], pos[3];
+    v[0] = d_cmt_ld_valid[0]; ok[0] = s_cmt_ld_ready[0]; thr[0] = d_cmt_ld_thread[0];
+    v[1] = d_cmt_ld_valid[1]; ok[1] = s_cmt_ld_ready[1]; thr[1] = d_cmt_ld_thread[1];
+    v[2] = d_cmt_st_valid;    ok[2] = s_cmt_st_ready;    thr[2] = d_cmt_st_thread;
+    for (int s = 0; s < 3; s++) begin
+      take[s] = v[s] && ok[s];
+      pos[s] = (v[s] && cmt_slot[s] != null) ? rob_pos(thr[s], cmt_slot[s]) : -1;
+    end
+    for (int s = 0; s < 3; s++) begin
+      if (!take[s] || pos[s] < 0) continue;
+      for (int o = 0; o < 3; o++) begin
+        if (o == s || !v[o] || ok[o] || thr[o] != thr[s] || pos[o] < 0 || pos[o] > pos[s]) continue;
+        if (!cmt_order_soft)
+          fail($sformatf("commit slot %0d (%s) accepted while older slot %0d (%s) of its thread was refused in the same cycle",
+                         s, opname(cmt_slot[s]), o, opname(cmt_slot[o])));
+        $display("core model: commit slot %0d (%s) accepted while older slot %0d (%s) was refused (cycle %0d)",
+                 s, opname(cmt_slot[s]), o, opname(cmt_slot[o]), cycle);
+        cmt_order_errors++;
+        cmt_order_cycle = cycle;
+        cmt_order_op = cmt_slot[s];
+        // Left uncommitted in the model, so the flush squashes it as the specification requires.
+        take[s] = 0;
+        break;
+      end
+    end
   endfunction
 
   // ISSUE
@@ -1073,11 +1148,24 @@ class tb_core;
       raw_commit_now = 1;
       return;
     end
+    if (force_cmt_v) begin
+      d_cmt_ld_valid[0] = 1;
+      d_cmt_ld_thread[0] = force_cmt_ld.thr;
+      d_cmt_ld_lq_idx[4:0] = force_cmt_ld.lq;
+      cmt_slot[0] = force_cmt_ld;
+      d_cmt_st_valid = 1;
+      d_cmt_st_thread = force_cmt_st.thr;
+      d_cmt_st_sq_idx = force_cmt_st.sq;
+      cmt_slot[2] = force_cmt_st;
+      force_cmt_cycle = cycle + 1;
+      return;
+    end
     ld_used = 0;
     st_used = 0;
     first = rnd(2);
     for (int k = 0; k < 2; k++) begin
       int t, ld_first;
+      bit flagged;
       tb_op h;
       t = k ^ first;
       if (!auto_commit[t] || flushing[t] || robq[t].size() == 0) continue;
@@ -1085,8 +1173,12 @@ class tb_core;
       h = robq[t][0];
       if (h.excepted) continue;
       ld_first = ld_used;
+      // A reported load waiting for its flush may still be presented, and must be refused.
+      flagged = 0;
+      if (h.kind == K_LD && h.reported && commit_flagged_pct > 0 && h.has_value && rnd(100) < commit_flagged_pct) flagged = 1;
       if (h.kind == K_LD) begin
-        if (!h.has_value || h.reported || ld_used >= 2) continue;
+        if (!h.has_value || (h.reported && !flagged) || ld_used >= 2) continue;
+        if (flagged) flagged_commits++;
         d_cmt_ld_valid[ld_used] = 1;
         d_cmt_ld_thread[ld_used] = t;
         d_cmt_ld_lq_idx[ld_used*5 +: 5] = h.lq;
@@ -1103,10 +1195,9 @@ class tb_core;
             ld_used = 2;
           end
         end
-        // The store right behind this cycle's loads commits with them in burst runs only.
-        // The block does not order the store slot against refused load slots of one cycle,
-        // so random runs keep the two apart.
-        if (!st_used && burst && robq[t].size() > ld_used - ld_first) begin
+        // The store right behind this cycle's loads commits with them in burst runs, and in
+        // random runs that set commit_pair.
+        if (!st_used && (burst || commit_pair) && robq[t].size() > ld_used - ld_first) begin
           tb_op hs;
           hs = robq[t][ld_used-ld_first];
           if (hs.kind == K_ST && hs.addr_done && !hs.excepted) begin
@@ -1115,6 +1206,8 @@ class tb_core;
             d_cmt_st_sq_idx = hs.sq;
             cmt_slot[2] = hs;
             st_used = 1;
+            if (commit_pair) paired_commits++;
+            if (flagged) flagged_pairs++;
           end
         end
       end else begin

@@ -363,6 +363,7 @@ class tb_probe;
   int answer_cycle = -1;
   bit forced;
   bit rel_sent;      // ReleaseData of the line already started when the probe went out
+  int not_before;    // first cycle the probe may be presented, for directed timing
 endclass
 
 // BEHAVIOURAL L2
@@ -545,6 +546,7 @@ class tb_l2;
 
   // A probe may cross a waiting acquire, never the window between grant and GrantAck.
   function bit probe_allowed(tb_probe p);
+    if (!timing_allows_probe(p)) return 0;
     if (line_granting(p.line)) return 0;
     if (g_busy && g_kind != 1 && g_acq.line == p.line) return 0;
     if (probe_out_line(p.line) != null) return 0;
@@ -846,6 +848,7 @@ class tb_l2;
       a = acqs[i];
       if (a.state != 0 || a.due > cycle) continue;
       if (hold_line.exists(a.line)) continue;
+      if (!timing_allows_grant(a)) continue;
       if (line_granting(a.line)) continue;
       if (probe_out_line(a.line) != null) continue;
       if (d_prb_valid && (d_prb_addr >> 6) == a.line) continue;
@@ -928,6 +931,26 @@ class tb_l2;
 
   function void probe_everything();
     foreach (granted_ever[l]) void'(push_probe(l, LW_PRB_TON, -1, 0, 2));
+  endfunction
+
+  // DIRECTED TIMING HOOKS
+  // Used by the store path and corner-case tests only. A cycle named here is the cycle in
+  // which the message is first presented on the pins (the drive one edge earlier).
+  int grant_not_before[longint unsigned];
+
+  function bit timing_allows_probe(tb_probe p);
+    return p.not_before <= cycle + 1;
+  endfunction
+
+  function bit timing_allows_grant(tb_acq a);
+    return !grant_not_before.exists(a.line) || grant_not_before[a.line] <= cycle + 1;
+  endfunction
+
+  function tb_probe probe_at(longint unsigned line, int op, int at);
+    tb_probe p;
+    p = push_probe(line, op, -1, -1, 3);
+    p.not_before = at;
+    return p;
   endfunction
 endclass
 

@@ -1282,7 +1282,11 @@ task automatic run_test(string name);
     "random_s2":                   random_run(2);
     "random_s3":                   random_run(3);
     "random_s4":                   random_run(4);
-    default: $fatal(1, "unknown test %s", name);
+    default: begin
+      bit found;
+      run_store_test(name, found);
+      if (!found) $fatal(1, "unknown test %s", name);
+    end
   endcase
   if (name.substr(0, 6) != "random_") drain_and_check(counters);
 endtask

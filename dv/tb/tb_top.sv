@@ -927,6 +927,7 @@ module tb_top;
     drain_and_check(1);
   endtask
 
+  `include "tb_tests_store.svh"
   `include "tb_tests.svh"
 
   // TEST SELECTION

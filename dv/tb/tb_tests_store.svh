@@ -1,0 +1,641 @@
+// STORE PATH HELPERS
+localparam longint unsigned UTLB_VA = 64'h0000_0020_0000_0000;
+localparam longint unsigned UTLB_PA = 64'h0000_0000_01E0_0000;
+localparam bit [7:0] PTE_RWD = 8'b1100_0111;    // D A - - - W R V
+localparam bit [7:0] PTE_RW_CLEAN = 8'b0100_0111;
+localparam bit [7:0] PTE_RO = 8'b1100_0011;
+
+function automatic void sv39_on(int t, int asid);
+  model.satp_mode[t] = LW_SATP_SV39;
+  model.priv[t] = LW_PRIV_S;
+  model.asid[t] = asid;
+endfunction
+
+function automatic void sv39_off(int t);
+  model.satp_mode[t] = 0;
+  model.priv[t] = LW_PRIV_M;
+endfunction
+
+task automatic sfence_page(int t, bit va_valid, longint unsigned va);
+  tb_sfence f;
+  f = new();
+  f.thr = t;
+  f.va_valid = va_valid;
+  f.va = va;
+  core.sf_q.push_back(f);
+  while (!f.done) @(negedge clk);
+endtask
+
+task automatic wait_until_cycle(int c);
+  while (cyc < c) @(negedge clk);
+endtask
+
+task automatic wait_acquire(longint unsigned a, string what, int limit = 3000);
+  int start;
+  start = cyc;
+  while (l2.acq_by_line(line_of(a)) == null) begin
+    @(negedge clk);
+    if (cyc - start > limit) $fatal(1, "%s: no acquire for line %h", what, a);
+  end
+endtask
+
+task automatic wait_committed(tb_op op, string what, int limit = 5000);
+  int start;
+  start = cyc;
+  while (!op.committed) begin
+    @(negedge clk);
+    if (cyc - start > limit) $fatal(1, "%s: %s not committed in %0d cycles", what, core.opname(op), limit);
+  end
+endtask
+
+// Acquire ops sent for one line, oldest first.
+function automatic string line_ops(longint unsigned a, output int ops[$]);
+  string text;
+  ops.delete();
+  text = "";
+  foreach (l2.acq_lines[i])
+    if (l2.acq_lines[i] == line_of(a)) begin
+      ops.push_back(l2.acq_ops[i]);
+      text = {text, (text == "") ? "" : " ", l2.acq_ops[i] == LW_ACQ_GETS ? "GetS" : l2.acq_ops[i] == LW_ACQ_GETM ? "GetM" : "Upgrade"};
+    end
+  return text;
+endfunction
+
+// Take a line back to the L2 and compare its 8-byte word with the model.
+task automatic l2_word_matches(longint unsigned pa, string what);
+  tb_probe p;
+  longint unsigned got, expv;
+  if (l2.get_dir(line_of(pa)) != 0) begin
+    p = l2.push_probe(line_of(pa), LW_PRB_TON, -1, 0, 3);
+    wait_probe(p);
+  end
+  got = 0;
+  for (int b = 0; b < 8; b++) got[b*8 +: 8] = l2.rd_byte(pa + longint'(b));
+  expv = model.rd_raw(pa, 8);
+  if (got != expv) $fatal(1, "%s: L2 holds %h at %h, the model expects %h", what, got, pa, expv);
+endtask
+
+// COMMIT SLOT ORDERING
+// A flagged load and a younger store of its thread are presented for commit in one cycle.
+// The store must be refused and, after the flush, must never reach memory.
+task automatic t_commit_order();
+  longint unsigned a, b, expv, seen1;
+  tb_op s0, l, s1, r0, r1;
+  int start, ordv_prior;
+  a = priv_base(0) + 64'h3_0000;
+  b = priv_base(0) + 64'h3_0040;
+  warm_lines(0, '{a, b});
+  warm_lines(1, '{b});
+  core.cmt_order_soft = 1;
+  set_manual(0, 1);
+  core.auto_commit[0] = 0;
+  s0 = st(0, a, 3, 64'h0a0a_0b0b_0c0c_0d0d);
+  l = ld(0, a, 3);
+  s1 = st(0, b, 3, ~model.rd_raw(b, 8));
+  wait_dispatched(s1);
+
+  // stale load, then the younger store, then the older store that flags the load
+  issue_now(l, 0);
+  issue_now(s1, 0);
+  core.hold_flush = 1;
+  ordv_prior = core.ordv_count[0];
+  issue_now(s0, 0);
+  start = cyc;
+  while (!l.reported) begin
+    @(negedge clk);
+    if (cyc - start > 16) $fatal(1, "commit_order: %s read before the older store resolved and was not reported", core.opname(l));
+  end
+  core.auto_commit[0] = 1;
+  wait_committed(s0, "commit_order");
+  core.auto_commit[0] = 0;
+
+  core.force_cmt_ld = l;
+  core.force_cmt_st = s1;
+  core.force_cmt_v = 1;
+  while (core.force_cmt_v) @(negedge clk);
+  $display("commit_order: cycle %0d, flagged load %s %s, younger store %s %s", core.force_cmt_cycle,
+           core.opname(l), core.force_cmt_ld_ok ? "accepted" : "refused",
+           core.opname(s1), core.force_cmt_st_ok ? "accepted" : "refused");
+
+  // flush from the flagged load, the squashed path is not executed again
+  core.drop_flushed[0] = 1;
+  core.hold_flush = 0;
+  start = cyc;
+  while (core.robq[0].size() != 0) begin
+    @(negedge clk);
+    if (cyc - start > 100) $fatal(1, "commit_order: no flush after the order violation");
+  end
+  core.drop_flushed[0] = 0;
+  set_manual(0, 0);
+  core.auto_commit[0] = 1;
+  wait_cycles(200);
+
+  // thread 1 first, its loads of thread 0's bytes are not checked by the core model
+  expv = model.rd_raw(b, 8);
+  r1 = ld(1, b, 3);
+  wait_core_idle("other thread load");
+  seen1 = r1.value;
+  if (core.cmt_order_errors != 0 || seen1 != expv)
+    $fatal(1, "commit_order: store commit accepted beside a refused older load in %0d cycle(s), thread 1 reads %h at %h after the flush (memory %h, squashed store %h)",
+           core.cmt_order_errors, seen1, b, expv, s1.data);
+  r0 = ld(0, b, 3);
+  wait_core_idle("own thread load");
+  if (r0.value != expv) $fatal(1, "commit_order: thread 0 reads %h at %h after the flush, expected %h", r0.value, b, expv);
+  l2_word_matches(b, "commit_order");
+  core.cmt_order_soft = 0;
+  $display("commit_order: squashed store refused at commit and never visible to either thread or the L2");
+endtask
+
+// Random traffic with load and store commits of one thread paired, and reported loads
+// presented for commit while their flush waits.
+task automatic t_random_c1();
+  rt_crossing_pct = 2;
+  rt_fence_pct = 0;
+  rt_atomic_pct = 0;
+  rt_mono_pct = 0;
+  rt_share_pct = 0;
+  l2.latency = 24;
+  l2.jitter = 8;
+  l2.bp_acq = 20;
+  l2.bp_rel = 20;
+  l2.gap_gnt = 20;
+  l2.gap_prb = 20;
+  rt_setup(1, 2, 0, 0, 0);
+  core.commit_pair = 1;
+  core.commit_flagged_pct = 100;
+  core.flush_delay = 8;
+  rt_gen(0, 2500);
+  rt_gen(1, 2500);
+  wait_core_idle("random traffic");
+  $display("random_c1: T0 %0d commits, T1 %0d commits, %0d/%0d order violations, %0d/%0d flushes, %0d acquires",
+           core.commits[0], core.commits[1], core.ordv_count[0], core.ordv_count[1],
+           core.flush_count[0], core.flush_count[1], l2.acq_ops.size());
+  $display("random_c1: %0d paired commit cycles, %0d reported loads presented, %0d of them with the next store",
+           core.paired_commits, core.flagged_commits, core.flagged_pairs);
+  if (core.paired_commits == 0 || core.flagged_pairs == 0)
+    $fatal(1, "random_c1: no paired commit with a reported load was presented");
+  core.commit_pair = 0;
+  core.commit_flagged_pct = 0;
+  core.flush_delay = 0;
+  drain_and_check(1);
+endtask
+
+// STORE MICRO-TLB
+// A page that neither the micro-TLB nor the DTLB holds: the store replays, a walk follows
+// and the store completes. A second page already in the DTLB refills without a walk.
+task automatic t_utlb_walk();
+  longint unsigned va, vb, pa;
+  tb_op s, l, r;
+  int walks;
+  sv39_on(0, 5);
+  va = UTLB_VA + 64'h1_0000;
+  vb = UTLB_VA + 64'h2_0000;
+  model.map_page(0, va, (UTLB_PA >> 12) + 16, PTE_RWD);
+  model.map_page(0, vb, (UTLB_PA >> 12) + 32, PTE_RWD);
+  wait_cycles(4);
+
+  walks = ptw.requests[0];
+  s = st(0, va + 24, 3, 64'h0123_4567_89ab_cdef);
+  void'(fence(0));
+  wait_core_idle("store to an unmapped page");
+  if (s.first_kind != LW_SRSP_REPLAY || s.first_cause != LW_RPL_TLB_MISS)
+    $fatal(1, "utlb_walk: first answer to %s was kind %0d cause %0d, expected replay tlb_miss", core.opname(s), s.first_kind, s.first_cause);
+  if (ptw.requests[0] != walks + 1) $fatal(1, "utlb_walk: %0d walks for one store miss, expected 1", ptw.requests[0] - walks);
+  if (!s.committed || s.excepted) $fatal(1, "utlb_walk: %s did not complete after its walk", core.opname(s));
+  pa = s.pa;
+
+  l = ld(0, vb + 8, 3);
+  wait_core_idle("load fills the DTLB");
+  walks = ptw.requests[0];
+  s = st(0, vb + 8, 3, 64'hfedc_ba98_7654_3210);
+  void'(fence(0));
+  wait_core_idle("store to a page in the DTLB");
+  if (ptw.requests[0] != walks) $fatal(1, "utlb_walk: store to a page held by the DTLB walked again");
+  sv39_off(0);
+  wait_cycles(4);
+
+  r = ld(1, pa, 3);
+  wait_core_idle("other thread reads the store");
+  if (r.value != model.rd_raw(pa, 8)) $fatal(1, "utlb_walk: thread 1 reads %h at %h, expected %h", r.value, pa, model.rd_raw(pa, 8));
+  $display("utlb_walk: store replayed tlb_miss, one walk, completed at %h, DTLB page refilled without a walk", pa);
+endtask
+
+// A page stored to through the micro-TLB is remapped. After SFENCE.VMA of the page, and after
+// a change of ASID, the next store must use the new translation.
+task automatic t_utlb_sfence();
+  longint unsigned va, old_pa, new_pa, asid_pa;
+  tb_op s, l, r;
+  va = UTLB_VA + 64'h3_0000;
+  sv39_on(0, 5);
+  model.map_page(0, va, (UTLB_PA >> 12) + 48, PTE_RWD);
+  wait_cycles(4);
+  for (int i = 0; i < 4; i++) void'(st(0, va + longint'(i) * 8, 3, 64'h1111_0000 + longint'(i)));
+  void'(fence(0));
+  wait_core_idle("stores through the micro-TLB");
+  old_pa = ((UTLB_PA >> 12) + 48) << 12;
+
+  // new translation, SFENCE.VMA of the page
+  model.map_page(0, va, (UTLB_PA >> 12) + 49, PTE_RWD);
+  new_pa = ((UTLB_PA >> 12) + 49) << 12;
+  sfence_page(0, 1, va);
+  s = st(0, va + 16, 3, 64'h2222_3333_4444_5555);
+  void'(fence(0));
+  l = ld(0, va + 16, 3);
+  wait_core_idle("store after SFENCE.VMA");
+  if (s.pa != new_pa + 16) $fatal(1, "utlb_sfence: model translated the store to %h, expected %h", s.pa, new_pa + 16);
+
+  // new ASID with a different mapping, no SFENCE.VMA
+  model.asid[0] = 6;
+  model.map_page(0, va, (UTLB_PA >> 12) + 50, PTE_RWD);
+  asid_pa = ((UTLB_PA >> 12) + 50) << 12;
+  wait_cycles(4);
+  s = st(0, va + 40, 3, 64'h6666_7777_8888_9999);
+  void'(fence(0));
+  wait_core_idle("store after an ASID change");
+  sv39_off(0);
+  wait_cycles(4);
+
+  // physical view from thread 1
+  r = ld(1, new_pa + 16, 3);
+  wait_core_idle("new page");
+  if (r.value != model.rd_raw(new_pa + 16, 8)) $fatal(1, "utlb_sfence: new page reads %h, expected %h", r.value, model.rd_raw(new_pa + 16, 8));
+  r = ld(1, old_pa + 16, 3);
+  wait_core_idle("old page");
+  if (r.value != model.rd_raw(old_pa + 16, 8)) $fatal(1, "utlb_sfence: old page reads %h after SFENCE.VMA, expected %h", r.value, model.rd_raw(old_pa + 16, 8));
+  r = ld(1, asid_pa + 40, 3);
+  wait_core_idle("page of the new ASID");
+  if (r.value != model.rd_raw(asid_pa + 40, 8)) $fatal(1, "utlb_sfence: page of the new ASID reads %h, expected %h", r.value, model.rd_raw(asid_pa + 40, 8));
+  r = ld(1, new_pa + 40, 3);
+  wait_core_idle("page of the old ASID");
+  if (r.value != model.rd_raw(new_pa + 40, 8)) $fatal(1, "utlb_sfence: page of the old ASID reads %h, expected %h", r.value, model.rd_raw(new_pa + 40, 8));
+  $display("utlb_sfence: stores after SFENCE.VMA and after an ASID change used the new translations");
+endtask
+
+// Store permission checks: a clean page held by the DTLB, a page that loses D after stores
+// filled the micro-TLB, and a read-only page.
+task automatic t_utlb_dirty();
+  longint unsigned vc, vd, vr;
+  tb_op s, l;
+  vc = UTLB_VA + 64'h4_0000;
+  vd = UTLB_VA + 64'h5_0000;
+  vr = UTLB_VA + 64'h6_0000;
+  sv39_on(0, 5);
+  model.map_page(0, vc, (UTLB_PA >> 12) + 64, PTE_RW_CLEAN);
+  model.map_page(0, vd, (UTLB_PA >> 12) + 80, PTE_RWD);
+  model.map_page(0, vr, (UTLB_PA >> 12) + 96, PTE_RO);
+  wait_cycles(4);
+
+  void'(ld(0, vc + 8, 3));
+  wait_core_idle("clean page in the DTLB");
+  s = st(0, vc + 8, 3, 64'h0c0c_0c0c_0c0c_0c0c);
+  wait_core_idle("store to a clean page");
+  if (s.exc_cause != LW_EXC_PAGE || s.committed)
+    $fatal(1, "utlb_dirty: store to a page without D answered cause %0d, committed %0d, expected a page fault", s.exc_cause, s.committed);
+
+  s = st(0, vd + 8, 3, 64'h0d0d_0d0d_0d0d_0d0d);
+  void'(fence(0));
+  wait_core_idle("store to a dirty page");
+  if (!s.committed) $fatal(1, "utlb_dirty: store to a page with D did not complete");
+  model.map_page(0, vd, (UTLB_PA >> 12) + 80, PTE_RW_CLEAN);
+  sfence_page(0, 1, vd);
+  s = st(0, vd + 16, 3, 64'h0e0e_0e0e_0e0e_0e0e);
+  wait_core_idle("store after D was cleared");
+  if (s.exc_cause != LW_EXC_PAGE || s.committed)
+    $fatal(1, "utlb_dirty: store to a page that lost D answered cause %0d, committed %0d, expected a page fault", s.exc_cause, s.committed);
+  l = ld(0, vd + 8, 3);
+  wait_core_idle("load of the page that lost D");
+  if (!l.committed) $fatal(1, "utlb_dirty: load of a readable page did not complete");
+
+  void'(ld(0, vr, 3));
+  s = st(0, vr + 8, 3, 64'h0f0f_0f0f_0f0f_0f0f);
+  wait_core_idle("store to a read-only page");
+  if (s.exc_cause != LW_EXC_PAGE || s.committed)
+    $fatal(1, "utlb_dirty: store to a read-only page answered cause %0d, committed %0d, expected a page fault", s.exc_cause, s.committed);
+  sv39_off(0);
+  wait_cycles(4);
+  $display("utlb_dirty: stores to a clean page, a page that lost D and a read-only page took page faults");
+endtask
+
+// STORE THROUGHPUT
+// Stores stream through warm lines (lines = 0) or cycle over 4 or 12 lines held in M, alone
+// or beside two bank-disjoint hits per cycle. With sv39 set every access is translated and the
+// store pages are in the micro-TLB before the run.
+task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
+  longint unsigned lines[$];
+  longint unsigned slines[$];
+  longint unsigned lbase, sbase;
+  int first, last, lo, hi, loads, stores;
+  lbase = priv_base(0);
+  sbase = priv_base(0) + (nlines == 0 ? 64'h2000 : 64'h1000);
+  if (sv39) begin
+    sv39_on(0, 7);
+    lbase = UTLB_VA + 64'h10_0000;
+    sbase = UTLB_VA + 64'h11_0000;
+    model.map_page(0, lbase, (UTLB_PA >> 12) + 128, PTE_RWD);
+    model.map_page(0, sbase, (UTLB_PA >> 12) + 129, PTE_RWD);
+    wait_cycles(4);
+  end
+  if (with_loads) begin
+    for (int i = 0; i < 8; i++) lines.push_back(lbase + longint'(i) * 64);
+    warm_lines(0, lines);
+  end
+  if (nlines == 0) begin
+    for (int i = 0; i < 50; i++) slines.push_back(sbase + longint'(i) * 64);
+    warm_lines(0, slines);
+    if (sv39) make_dirty(0, sbase + 63 * 64, 64'h3333_0000);
+  end else begin
+    for (int i = 0; i < nlines; i++) slines.push_back(sbase + longint'(i) * 64);
+    foreach (slines[i]) make_dirty(0, slines[i], 64'h1111_0000 + longint'(i));
+  end
+  core.oldest_first = 1;
+  core.burst = 1;
+  core.backoff_max = 0;
+  core.keep_data_log = 1;
+  core.data_log_cycle.delete();
+  core.data_log_thr.delete();
+  core.data_log_pipe.delete();
+  core.store_log_cycle.delete();
+  for (int i = 0; i < 400; i++) begin
+    tb_op op;
+    longint unsigned sa;
+    if (with_loads)
+      for (int p = 0; p < 2; p++) begin
+        int bank;
+        bank = p ? 4 + i % 4 : i % 4;
+        op = ld(0, lines[i % 8] + longint'(bank) * 8, 3);
+        op.pipe_pref = p;
+      end
+    sa = (nlines == 0) ? slines[i / 8] + longint'(i % 8) * 8 : slines[i % nlines] + longint'(i / nlines % 8) * 8;
+    void'(st(0, sa, 3, 64'h5A00_0000 + longint'(i)));
+  end
+  wait_core_idle("store rate");
+  if (with_loads) begin
+    first = core.data_log_cycle[0];
+    last = core.data_log_cycle[core.data_log_cycle.size() - 1];
+  end else begin
+    first = core.store_log_cycle[0];
+    last = core.store_log_cycle[core.store_log_cycle.size() - 1];
+  end
+  lo = first + 16;
+  hi = last - 16;
+  loads = 0;
+  stores = 0;
+  foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] >= lo && core.data_log_cycle[i] <= hi) loads++;
+  foreach (core.store_log_cycle[i]) if (core.store_log_cycle[i] >= lo && core.store_log_cycle[i] <= hi) stores++;
+  if (with_loads)
+    $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d steady cycles (target 2.0 and 1.0)",
+             name, real'(loads) / real'(hi - lo + 1), real'(stores) / real'(hi - lo + 1), hi - lo + 1);
+  else
+    $display("%s: %0.3f stores/cycle over %0d steady cycles (target 1.0)", name, real'(stores) / real'(hi - lo + 1), hi - lo + 1);
+  core.keep_data_log = 0;
+  core.burst = 0;
+  core.oldest_first = 0;
+  core.backoff_max = 3;
+  if (sv39) begin
+    sv39_off(0);
+    wait_cycles(4);
+  end
+  if (with_loads && (loads < 2 * (hi - lo + 1) || stores < (hi - lo + 1)))
+    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below two loads and one store per cycle", name, loads, stores, hi - lo + 1);
+  if (!with_loads && stores < (hi - lo + 1))
+    $fatal(1, "%s: %0d stores in %0d cycles, below one store per cycle", name, stores, hi - lo + 1);
+endtask
+
+// SECONDARY MISS AT THE LAST GRANT BEAT
+// The primary load asks for beat 0, so beat 1 is the last beat. The secondary load needs
+// beat 1 and is issued so that its S3, where it meets the MSHR file, falls from three cycles
+// before to four cycles after the cycle in which the last beat is taken. The beat can be in
+// the array at the earliest in the cycle after it is taken, so offsets 0 and 1 are the two
+// cycles around that write.
+task automatic t_merge_last_beat();
+  int hit_offset[int];
+  l2.gap_gnt = 0;
+  l2.bp_acq = 0;
+  l2.beat_gap = 0;
+  l2.latency = 24;
+  set_manual(0, 1);
+  for (int round = 0; round < 2; round++)
+    for (int d = -3; d <= 4; d++) begin
+      longint unsigned x;
+      tb_op a, b;
+      int release_at, g, s3, start;
+      string answer;
+      x = priv_base(0) + 64'h3_8000 + longint'(round * 8 + d + 3) * 64;
+      a = ld(0, x + 8, 3);
+      b = ld(0, x + 40, 3);
+      wait_dispatched(b);
+      l2.hold_line[line_of(x)] = 1;
+      issue_now(a, 0);
+      wait_acquire(x, "merge_last_beat");
+      wait_cycles(l2.latency + 2);
+
+      // the grant is presented in release_at, its last beat taken one cycle later
+      release_at = cyc + 10;
+      l2.grant_not_before[line_of(x)] = release_at;
+      l2.hold_line.delete(line_of(x));
+      wait_until_cycle(release_at + d - 3);
+      b.want_issue = 1;
+      b.want_pipe = round;
+      start = cyc;
+      while (!b.has_value) begin
+        @(negedge clk);
+        if (cyc - start > 2000) $fatal(1, "merge_last_beat: %s got no value", core.opname(b));
+      end
+      wait_core_idle("merge");
+      g = l2.beat_cycle[line_of(x)];
+      s3 = b.first_issue + 2;
+      if (b.first_kind == LW_RSP_MISS) answer = "miss (merged)";
+      else if (b.first_kind == LW_RSP_DATA) answer = "data";
+      else answer = $sformatf("kind %0d cause %0d", b.first_kind, b.first_cause);
+      $display("merge_last_beat: line %h last beat taken in cycle %0d, load issued %0d on pipe %0d, S3 in %0d (%0d after the last beat), answered %s, value %h in cycle %0d",
+               x, g, b.first_issue, round, s3, s3 - g, answer, b.value, b.value_cycle);
+      if (b.first_kind != LW_RSP_MISS && b.first_kind != LW_RSP_DATA)
+        $fatal(1, "merge_last_beat: %s to a line with its fill in flight answered kind %0d cause %0d, expected data or miss",
+               core.opname(b), b.first_kind, b.first_cause);
+      if (b.value != extend(model.rd_raw(b.pa, 8), 3, 0))
+        $fatal(1, "merge_last_beat: %s returned %h, the model expects %h", core.opname(b), b.value, model.rd_raw(b.pa, 8));
+      if (l2.acq_count[line_of(x)] != 1)
+        $fatal(1, "merge_last_beat: line %h acquired %0d times, the secondary miss did not merge", x, l2.acq_count[line_of(x)]);
+      if (b.first_kind == LW_RSP_MISS) hit_offset[s3 - g] = 1;
+      else if (!hit_offset.exists(s3 - g)) hit_offset[s3 - g] = 0;
+      l2.grant_not_before.delete(line_of(x));
+    end
+  set_manual(0, 0);
+  if (!hit_offset.exists(0) || !hit_offset.exists(1))
+    $fatal(1, "merge_last_beat: no secondary load met the MSHR file in the cycle of the last beat or the cycle after");
+  if (hit_offset[0] == 0)
+    $fatal(1, "merge_last_beat: no secondary load merged in the cycle its beat was taken as the last beat");
+  $display("merge_last_beat: a secondary miss merged in the cycle of the last beat, offset 1 answered %s",
+           hit_offset[1] ? "miss" : "data");
+endtask
+
+// L1 CYCLE MODEL COUNTEREXAMPLES
+// A thread-1 store drains while thread 0's GetS for the line is outstanding. Once the GetS
+// installs the line, the store must use the line in the array, so it sends Upgrade after an
+// S grant and nothing after an E grant, never GetM. The grant is released at a sweep of
+// delays after the store's commit.
+task automatic t_store_miss_after_load_fill();
+  int upgrades, silent;
+  upgrades = 0;
+  silent = 0;
+  for (int k = 0; k < 32; k++) begin
+    longint unsigned x;
+    tb_op a, s;
+    int ops[$];
+    string text;
+    bit shared;
+    shared = (k % 2 == 0);
+    x = priv_base(0) + 64'h3_C000 + longint'(k) * 64;
+    l2.force_param[line_of(x)] = shared ? 1 : 2;
+    l2.hold_line[line_of(x)] = 1;
+    a = ld(0, x + 8, 3);
+    wait_acquire(x, "store_miss_after_load_fill");
+    s = st(1, x + 48, 3, 64'h4d4d_0000_0000_0000 + longint'(k));
+    wait_committed(s, "store_miss_after_load_fill");
+    if (l2.first_beat_cycle.exists(line_of(x))) $fatal(1, "store_miss_after_load_fill: grant started before the store committed");
+    wait_cycles(k / 2 * 2);
+    l2.hold_line.delete(line_of(x));
+    void'(fence(1));
+    wait_core_idle("store after load fill");
+    text = line_ops(x, ops);
+    $display("store_miss_after_load_fill: line %h granted %s, store committed in cycle %0d, grant released %0d cycles later, acquires: %s",
+             x, shared ? "S" : "E", s.commit_cycle, k / 2 * 2, text);
+    if (ops.size() == 0 || ops[0] != LW_ACQ_GETS) $fatal(1, "store_miss_after_load_fill: first acquire for %h was not GetS", x);
+    foreach (ops[i]) if (i > 0 && ops[i] == LW_ACQ_GETM)
+      $fatal(1, "store_miss_after_load_fill: GetM sent for line %h while it was held in %s in the array", x, shared ? "S" : "E");
+    if (shared && (ops.size() != 2 || ops[1] != LW_ACQ_UPGRADE))
+      $fatal(1, "store_miss_after_load_fill: store to line %h held in S sent %s, expected GetS then Upgrade", x, text);
+    if (!shared && ops.size() != 1)
+      $fatal(1, "store_miss_after_load_fill: store to line %h held in E sent %s, expected no acquire after the GetS", x, text);
+    if (shared) upgrades++;
+    else silent++;
+    l2_word_matches(x + 48, "store_miss_after_load_fill");
+  end
+  $display("store_miss_after_load_fill: %0d stores upgraded an S line, %0d wrote an E line without an acquire", upgrades, silent);
+endtask
+
+// A byte store drains into a line held in E, which needs a read, merge and write. A probe
+// toS is presented at a sweep of offsets from the store's commit. The store must reach the
+// L2 either with the probe's data or through a later Upgrade.
+task automatic t_probe_during_partial_drain();
+  int with_data, without_data;
+  with_data = 0;
+  without_data = 0;
+  l2.gap_prb = 0;
+  for (int k = -2; k <= 14; k++) begin
+    longint unsigned x;
+    tb_op s, l;
+    tb_probe p;
+    int ops[$];
+    string text, answer;
+    x = priv_base(0) + 64'h3_E000 + longint'(k + 2) * 64;
+    l2.force_param[line_of(x)] = 2;
+    warm_lines(0, '{x});
+    core.auto_commit[0] = 0;
+    s = st(0, x + 3, 0, 64'h00 + longint'(k + 100));
+    while (!s.addr_done) @(negedge clk);
+    core.auto_commit[0] = 1;
+    p = l2.probe_at(line_of(x), LW_PRB_TOS, cyc + 2 + k);
+    wait_probe(p);
+    void'(fence(0));
+    wait_core_idle("partial drain");
+    l = ld(0, x, 3);
+    wait_core_idle("read back");
+    text = line_ops(x, ops);
+    answer = "ProbeAck";
+    if (p.answer_op == LW_REL_PACKD) answer = "ProbeAckData";
+    $display("probe_during_partial_drain: line %h store committed in cycle %0d, probe toS presented %0d (%0d after the commit), answered %s, acquires: %s",
+             x, s.commit_cycle, p.sent_cycle, p.sent_cycle - s.commit_cycle, answer, text);
+    if (p.answer_op == LW_REL_PACKD) with_data++;
+    else begin
+      without_data++;
+      if (ops.size() < 2) $fatal(1, "probe_during_partial_drain: probe answered ProbeAck from E and the store reached M with no acquire for line %h", x);
+    end
+    l2_word_matches(x, "probe_during_partial_drain");
+  end
+  $display("probe_during_partial_drain: %0d probes carried the store, %0d found the line clean", with_data, without_data);
+  if (with_data == 0 || without_data == 0)
+    $fatal(1, "probe_during_partial_drain: the sweep did not cross the drain's write");
+endtask
+
+// A store drains into a line held in S, so it makes an Upgrade, while a miss to another line
+// of the same full set chooses a victim at a sweep of offsets from the store's commit. The
+// S line is the least recently used way.
+task automatic t_victim_takes_upgrade_way();
+  int upgrades, evicted;
+  upgrades = 0;
+  evicted = 0;
+  for (int k = -4; k < 20; k++) begin
+    longint unsigned x, y, region;
+    tb_op s, m, r;
+    int ops[$];
+    int set, base;
+    string text, later;
+    set = 12 + k;
+    region = priv_base(0) + 64'h40_0000;
+    x = set_line(region, set, 0);
+    l2.force_param[line_of(x)] = 1;
+    warm_lines(0, '{x});
+    for (int w = 1; w < 8; w++) warm_lines(0, '{set_line(region, set, w)});
+    y = set_line(region, set, 8);
+
+    set_manual(0, 1);
+    core.auto_commit[0] = 0;
+    s = st(0, x + 8, 3, 64'h7a7a_0000_0000_0000 + longint'(k));
+    m = ld(0, y + 16, 3);
+    wait_dispatched(m);
+    issue_now(s, 0);
+
+    // commit enabled at base + max(0, -offset), miss issue asked at base + max(0, offset)
+    base = cyc + 1;
+    for (int c = 0; c <= (k < 0 ? -k : k); c++) begin
+      wait_until_cycle(base + c);
+      if (c == (k < 0 ? -k : 0)) core.auto_commit[0] = 1;
+      if (c == (k < 0 ? 0 : k)) begin
+        m.want_issue = 1;
+        m.want_pipe = 0;
+      end
+    end
+    wait_committed(s, "victim_takes_upgrade_way");
+    while (m.first_issue < 0) @(negedge clk);
+    set_manual(0, 0);
+    void'(fence(0));
+    wait_core_idle("victim and upgrade");
+    r = ld(0, x + 16, 3);
+    wait_core_idle("read back");
+    text = line_ops(x, ops);
+    later = "hit";
+    if (r.first_kind == LW_RSP_MISS) later = "missed";
+    $display("victim_takes_upgrade_way: set %0d store committed in cycle %0d, miss issued %0d (%0d after), acquires for the S line: %s, a later load of it %s",
+             set, s.commit_cycle, m.first_issue, m.first_issue - s.commit_cycle, text, later);
+    foreach (ops[i]) if (ops[i] == LW_ACQ_UPGRADE) upgrades++;
+    if (r.first_kind == LW_RSP_MISS || (ops.size() > 1 && ops[1] == LW_ACQ_GETM)) evicted++;
+    if (r.value != extend(model.rd_raw(x + 16, 8), 3, 0))
+      $fatal(1, "victim_takes_upgrade_way: %s returned %h, the model expects %h", core.opname(r), r.value, model.rd_raw(x + 16, 8));
+    l2_word_matches(x + 8, "victim_takes_upgrade_way");
+    l2_word_matches(y + 16, "victim_takes_upgrade_way");
+  end
+  $display("victim_takes_upgrade_way: %0d Upgrades, %0d rounds in which the S line left the set", upgrades, evicted);
+  if (upgrades == 0 || evicted == 0) $fatal(1, "victim_takes_upgrade_way: the sweep did not meet both an Upgrade and an eviction of the S line");
+endtask
+
+// TEST TABLE
+task automatic run_store_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "commit_order":                 t_commit_order();
+    "random_c1":                    t_random_c1();
+    "utlb_walk":                    t_utlb_walk();
+    "utlb_sfence":                  t_utlb_sfence();
+    "utlb_dirty":                   t_utlb_dirty();
+    "utlb_store_throughput":        t_store_rate("utlb_store_throughput", 0, 1, 1);
+    "store_throughput_4lines":      t_store_rate("store_throughput_4lines", 4, 0, 0);
+    "store_throughput_12lines":     t_store_rate("store_throughput_12lines", 12, 0, 0);
+    "store_throughput_12lines_loads": t_store_rate("store_throughput_12lines_loads", 12, 1, 0);
+    "merge_last_beat":              t_merge_last_beat();
+    "store_miss_after_load_fill":   t_store_miss_after_load_fill();
+    "probe_during_partial_drain":   t_probe_during_partial_drain();
+    "victim_takes_upgrade_way":     t_victim_takes_upgrade_way();
+    default: found = 0;
+  endcase
+endtask
