@@ -237,11 +237,21 @@ Counterexamples
 ~~~~~~~~~~~~~~~
 
 Each row is a counterexample that the model gave before the choice above was made.
-Each is to become a top-level test of the same name. None of the three exists yet as a
-directed top-level test. The unit tests exercise the rules that close them: the CSB
-test refuses store misses at random and checks that the entry looks its line up again,
-the write-back and agent test has a probe that waits on a drain pin and looks the line up
-again, and the drain pins an S way from its lookup until the Upgrade is accepted.
+Each has a directed top-level test of the same name. The internal cycle that a
+counterexample needs (the drain's read cycle, the MSHR's allocation cycle) is not visible
+at the ports, so each test sweeps the timing of its second event over a range of cycles
+around the first, one fresh line per step, and checks the outcome at the ports: the
+acquires sent for the line, the probe answer, the values loaded and the L2's copy after a
+probe toN. The probe and victim sweeps also fail when their answers never change across
+the range, because they then did not cross the internal event. In ``make test`` the probe
+was answered ProbeAck up to 5 cycles after the store's commit and ProbeAckData from 6 on,
+and the store sent GetM when the miss issued up to 3 cycles after the commit (the victim
+took the S line first) and Upgrade from 4 on. The store miss test releases the GetS grant
+0 to 30 cycles after the commit, and its acquires are the same at every step. The unit tests exercise the same rules more
+directly: the CSB test refuses store misses at random and checks that the entry looks its
+line up again, the write-back and agent test has a probe that waits on a drain pin and
+looks the line up again, and the drain pins an S way from its lookup until the Upgrade is
+accepted.
 
 =============================== ====================================================
 Test                            Counterexample

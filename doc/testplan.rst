@@ -60,6 +60,10 @@ each thread or a virtual core writes. It predicts or checks the following.
   when an older overlapping store of the thread resolved its address less than three
   cycles before the load issue or later. Such a load is marked stale and must never be
   committed, so the block has to report it. A committed load is checked again at commit.
+* Commit slots. Program order among the slots presented in one cycle comes from the ROB
+  queue. A slot must not be accepted while an older slot of the same thread in that cycle is
+  refused, which covers the store slot behind refused load slots as well as load slot 1.
+  A reported load presented for commit must be refused.
 * Late answers. A load answered miss gets exactly one late answer, after its miss
   response, and none once it is flushed.
 * Order violations. A report must name an uncommitted load of the thread, at most once,
@@ -89,6 +93,11 @@ after that ReleaseData completed. The L2 itself never
 probes a line between its grant and the GrantAck, and grants a line again only after that
 GrantAck.
 
+Directed tests can hold a probe or a grant back until a given cycle (``probe_at`` and
+``grant_not_before`` in the L2 model). The cycle named is the first cycle the message is
+presented on the pins. Back-pressure from the block can still delay the transfer, so the
+tests print and judge the cycles that were observed, not the ones that were asked for.
+
 Interpretations
 ---------------
 
@@ -103,6 +112,18 @@ The interface specification leaves a few choices open. We assume:
 * Probe toS may leave the line in I or S. Tests only rely on the answer op.
 * Because the L2 must sink releases, the L2 model holds a presented ReleaseData for at
   most 48 cycles (64 in ``dropped_release_pending_miss``) and then takes it.
+* The commit ports carry no position field. We assume that the block orders the store slot
+  against the load slots of the same thread from the queue positions recorded at dispatch,
+  and that a core may present a load that has been reported while its flush is pending.
+* A load reaches the MSHR file in S3, two cycles after its issue. The last grant beat is
+  taken in the cycle where ``gnt_valid`` and ``gnt_ready`` are both high, and the earliest
+  cycle it can be in the array is the next one. ``merge_last_beat`` therefore places the S3
+  of a secondary miss from three cycles before to four cycles after the last beat, and
+  calls offset 0 the merge in the cycle of the last beat.
+* A store micro-TLB is not visible at the ports. The micro-TLB tests rely only on its
+  effects: a replay ``tlb_miss`` and one walk for a page that neither TLB holds, no walk for
+  a page that the DTLB holds, the new translation after SFENCE.VMA or an ASID change, and a
+  page fault for a store to a page without W or D.
 * For ``isolation`` the time from a thread-0 miss to its MSHR is the number of cycles
   between the first issue of the load and the issue that was answered miss, measured on
   the response ports. It is zero when the first issue gets an MSHR, and one
@@ -186,6 +207,59 @@ random_s1 .. random_s4       random sizes and alignments on both threads with ba
                              and flushes (s3), atomics and way mask and floor changes (s4)
 ============================ ===================================================================
 
+Store path and corner-case tests
+--------------------------------
+
+These tests are in their own include of the testbench. The throughput tests print their
+figures in the form of ``store_throughput`` and measure over the same steady window, which
+starts 16 cycles after the first and ends 16 cycles before the last load value, or store
+response when no loads run. The target is one 8-byte store per cycle, and two loads per cycle
+where loads run beside the stores.
+
+============================== =================================================================
+Test                           What it checks
+============================== =================================================================
+commit_order                   a reported load and the younger store of its thread are presented
+                               for commit in one cycle, the store must be refused, and after the
+                               flush from the load neither thread nor the L2 sees the store
+random_c1                      random traffic on two lines per thread in which the core presents
+                               a store for commit together with the loads ahead of it, and
+                               presents reported loads while their flush waits, under the commit
+                               slot rule of the model, fails if no such pair was presented
+utlb_walk                      a store to a page in neither TLB replays ``tlb_miss``, one walk,
+                               then completes, a store to a page loaded before makes no walk
+utlb_sfence                    stores fill the micro-TLB, the page is remapped, and the store
+                               after SFENCE.VMA of the page, and the store after an ASID change,
+                               reach the new physical pages, checked from thread 1 and the L2
+utlb_dirty                     page faults for a store to a clean page held by the DTLB, to a
+                               page that lost D (with SFENCE.VMA) after stores used it, and to a
+                               read-only page, loads of the page still complete
+utlb_store_throughput          ``store_throughput`` under Sv39 with the store page in the
+                               micro-TLB before the run, fails below 2.0 loads and 1.0 stores
+store_throughput_4lines        stores alone cycling over four lines held in M, fails below 1.0
+store_throughput_12lines       stores alone cycling over 12 lines held in M, fails below 1.0
+store_throughput_12lines_loads the 12-line case beside two bank-disjoint hits per cycle, fails
+                               below 2.0 and 1.0. The four-line case beside two loads is
+                               ``store_throughput_interleaved``
+merge_last_beat                a secondary miss to the last beat with its S3 swept from three
+                               cycles before to four after the last grant beat on both pipes,
+                               prints each answer, checks value, one acquire and one late
+                               answer, fails if no secondary miss merged in the cycle of the
+                               last beat
+store_miss_after_load_fill     a thread-1 store commits while thread 0's GetS for the line is
+                               held, the grant is released 0 to 30 cycles later, the store must
+                               send Upgrade after an S grant and nothing after an E grant
+probe_during_partial_drain     a byte store drains into an E line while a probe toS is presented
+                               from 2 cycles before to 14 after its commit, the L2 must get the
+                               byte with the probe data or through a later acquire, fails unless
+                               both answers were seen
+victim_takes_upgrade_way       a store drains into an S line that is the least recently used way
+                               of a full set while a miss to that set is issued from 4 cycles
+                               before to 19 after the commit, the S line and the missing line
+                               must hold the model's values afterwards, fails unless the sweep
+                               saw both an Upgrade and the S line taken by the victim
+============================== =================================================================
+
 Cover points
 ------------
 
@@ -212,8 +286,16 @@ Not covered yet
   in different cycles.
 * The multi-core litmus suite with four instances and the replay of Spike traces are not
   built. Only SB between the two threads and CoRR against a virtual core are run.
-* The secondary miss that merges in the cycle the last grant beat is written is left to
-  the random tests.
+* Whether a secondary miss merged at a given cycle is seen only through its answer (miss and
+  a late answer, or data). ``merge_last_beat`` shows offset 0, but which cycle the array
+  write takes inside the block is not visible at the ports.
+* The probe and victim sweeps cover every offset around the drain, but which offset met the
+  drain's read cycle or the MSHR's allocation cycle cannot be seen at the ports. The sweeps
+  are judged by the change of answer across them.
+* The store micro-TLB, commit slot ordering and the pipelined drain are not built on this
+  branch, so ``commit_order``, ``random_c1`` and the three new store throughput tests are in
+  the expected-fail list. ``random_c1`` has only been seen to pass with reported loads left out
+  of the commit slots.
 * A probe that drops a write-back entry whose ReleaseData has not started cannot be told
   apart at the ports from a probe that takes the same dirty line from the cache, because
   both answer ProbeAckData. It is checked only for its consequences (no ReleaseData
