@@ -260,6 +260,26 @@ victim_takes_upgrade_way       a store drains into an S line that is the least r
                                saw both an Upgrade and the S line taken by the victim
 ============================== =================================================================
 
+On this branch the commit slot rule, the micro-TLB and the pipelined drain are not built,
+so ``commit_order`` and ``random_c1`` fail on the rule and the three new throughput tests on
+their figures. The tests that pass were shown to fail for the reason they check by one
+deliberate test bug each, applied to a copy of the testbench and never committed:
+
+====================================== ================================ =====================
+Deliberate test bug                    Test                             Failure seen
+====================================== ================================ =====================
+no SFENCE.VMA after the remap          ``utlb_sfence``                  stale word read back
+no SFENCE.VMA after D is cleared       ``utlb_dirty``                   store done where the
+                                                                        model expects a fault
+L2 keeps its old copy on ProbeAckData  ``probe_during_partial_drain``,  L2 word differs from
+                                       ``victim_takes_upgrade_way``,    the model
+                                       ``store_miss_after_load_fill``
+last grant beat with one byte flipped  ``merge_last_beat``              load value differs
+                                                                        from the model
+walker answers the next PPN            ``utlb_walk``                    load value differs
+                                                                        from the model
+====================================== ================================ =====================
+
 Cover points
 ------------
 
@@ -268,8 +288,11 @@ not only recorded: same-cycle store and load issue, same-cycle double miss, Rele
 presented for a dirty victim, ReleaseData completed before a crossing probe, an acquire in
 flight when the crossing probe is sent, the Upgrade sent for an S line, thread 1 holding
 a full queue half with a refused slot, a committed store waiting when reset is asserted,
-and a walk in flight when SFENCE.VMA is sent. Random tests print their counts of order
-violations, flushes and acquires.
+a walk in flight when SFENCE.VMA is sent, a reported load presented for commit with the
+next store of its thread (``random_c1``), a secondary miss merged in the cycle of the last
+grant beat (``merge_last_beat``), both probe answers across the drain sweep, and both an
+Upgrade and an eviction of the S line across the victim sweep. Random tests print their
+counts of order violations, flushes and acquires.
 
 Not covered yet
 ---------------

@@ -50,13 +50,18 @@ endtask
 
 // Acquire ops sent for one line, oldest first.
 function automatic string line_ops(longint unsigned a, output int ops[$]);
-  string text;
+  string text, name;
   ops.delete();
   text = "";
   foreach (l2.acq_lines[i])
     if (l2.acq_lines[i] == line_of(a)) begin
       ops.push_back(l2.acq_ops[i]);
-      text = {text, (text == "") ? "" : " ", l2.acq_ops[i] == LW_ACQ_GETS ? "GetS" : l2.acq_ops[i] == LW_ACQ_GETM ? "GetM" : "Upgrade"};
+      case (l2.acq_ops[i])
+        LW_ACQ_GETS: name = "GetS";
+        LW_ACQ_GETM: name = "GetM";
+        default:     name = "Upgrade";
+      endcase
+      text = (text == "") ? name : {text, " ", name};
     end
   return text;
 endfunction
@@ -81,7 +86,8 @@ endtask
 task automatic t_commit_order();
   longint unsigned a, b, expv, seen1;
   tb_op s0, l, s1, r0, r1;
-  int start, ordv_prior;
+  int start;
+  string ld_answer, st_answer;
   a = priv_base(0) + 64'h3_0000;
   b = priv_base(0) + 64'h3_0040;
   warm_lines(0, '{a, b});
@@ -98,7 +104,6 @@ task automatic t_commit_order();
   issue_now(l, 0);
   issue_now(s1, 0);
   core.hold_flush = 1;
-  ordv_prior = core.ordv_count[0];
   issue_now(s0, 0);
   start = cyc;
   while (!l.reported) begin
@@ -113,9 +118,12 @@ task automatic t_commit_order();
   core.force_cmt_st = s1;
   core.force_cmt_v = 1;
   while (core.force_cmt_v) @(negedge clk);
+  ld_answer = "refused";
+  st_answer = "refused";
+  if (core.force_cmt_ld_ok) ld_answer = "accepted";
+  if (core.force_cmt_st_ok) st_answer = "accepted";
   $display("commit_order: cycle %0d, flagged load %s %s, younger store %s %s", core.force_cmt_cycle,
-           core.opname(l), core.force_cmt_ld_ok ? "accepted" : "refused",
-           core.opname(s1), core.force_cmt_st_ok ? "accepted" : "refused");
+           core.opname(l), ld_answer, core.opname(s1), st_answer);
 
   // flush from the flagged load, the squashed path is not executed again
   core.drop_flushed[0] = 1;
