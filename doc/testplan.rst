@@ -223,9 +223,10 @@ commit_order                   a reported load and the younger store of its thre
                                for commit in one cycle, the store must be refused, and after the
                                flush from the load neither thread nor the L2 sees the store
 random_c1                      random traffic on two lines per thread in which the core presents
-                               a store for commit together with the loads ahead of it, and
-                               presents reported loads while their flush waits, under the commit
-                               slot rule of the model, fails if no such pair was presented
+                               a store for commit together with the loads ahead of it or behind
+                               it, and presents reported loads while their flush waits, under
+                               the commit slot rule of the model, fails unless each kind of
+                               pair was presented
 utlb_walk                      a store to a page in neither TLB replays ``tlb_miss``, one walk,
                                then completes, a store to a page loaded before makes no walk
 utlb_sfence                    stores fill the micro-TLB, the page is remapped, and the store

@@ -89,7 +89,7 @@ class tb_core;
   tb_op force_cmt_ld, force_cmt_st;
   int force_cmt_cycle;
   bit force_cmt_ld_ok, force_cmt_st_ok;
-  int paired_commits, flagged_commits, flagged_pairs;
+  int paired_commits, flagged_commits, flagged_pairs, store_first_pairs;
   int flush_delay;           // extra cycles between a report and its flush
 
   // flush requests
@@ -189,6 +189,7 @@ class tb_core;
     paired_commits = 0;
     flagged_commits = 0;
     flagged_pairs = 0;
+    store_first_pairs = 0;
     flush_delay = 0;
     reset_state();
     clear_stats();
@@ -741,6 +742,11 @@ class tb_core;
         force_cmt_st_ok = s_cmt_st_ready;
         force_cmt_v = 0;
       end
+      // A store slot can be older than the load slots of its thread, so commit in ROB order.
+      if (take[2] && cmt_slot[2] != null && robq[cmt_slot[2].thr].size() > 0 && robq[cmt_slot[2].thr][0] == cmt_slot[2]) begin
+        commit_store(cmt_slot[2]);
+        take[2] = 0;
+      end
       for (int s = 0; s < 2; s++)
         if (take[s]) commit_load(cmt_slot[s]);
       if (take[2]) commit_store(cmt_slot[2]);
@@ -1224,6 +1230,20 @@ class tb_core;
         d_cmt_st_sq_idx = h.sq;
         cmt_slot[2] = h;
         st_used = 1;
+
+        // loads right behind a store commit with it when commit_pair is set
+        if (commit_pair && h.kind == K_ST)
+          for (int j = 1; j < robq[t].size() && ld_used < 2; j++) begin
+            tb_op hl;
+            hl = robq[t][j];
+            if (hl.kind != K_LD || !hl.has_value || hl.reported || hl.excepted) break;
+            d_cmt_ld_valid[ld_used] = 1;
+            d_cmt_ld_thread[ld_used] = t;
+            d_cmt_ld_lq_idx[ld_used*5 +: 5] = hl.lq;
+            cmt_slot[ld_used] = hl;
+            ld_used++;
+            store_first_pairs++;
+          end
       end
     end
   endfunction

@@ -178,10 +178,10 @@ task automatic t_random_c1();
   $display("random_c1: T0 %0d commits, T1 %0d commits, %0d/%0d order violations, %0d/%0d flushes, %0d acquires",
            core.commits[0], core.commits[1], core.ordv_count[0], core.ordv_count[1],
            core.flush_count[0], core.flush_count[1], l2.acq_ops.size());
-  $display("random_c1: %0d paired commit cycles, %0d reported loads presented, %0d of them with the next store",
-           core.paired_commits, core.flagged_commits, core.flagged_pairs);
-  if (core.paired_commits == 0 || core.flagged_pairs == 0)
-    $fatal(1, "random_c1: no paired commit with a reported load was presented");
+  $display("random_c1: %0d stores committed behind loads, %0d loads behind a store, %0d reported loads presented, %0d of them with the next store",
+           core.paired_commits, core.store_first_pairs, core.flagged_commits, core.flagged_pairs);
+  if (core.paired_commits == 0 || core.store_first_pairs == 0 || core.flagged_pairs == 0)
+    $fatal(1, "random_c1: the core never presented a store with the loads ahead of it, loads behind a store, or a reported load with the next store");
   core.commit_pair = 0;
   core.commit_flagged_pct = 0;
   core.flush_delay = 0;
