@@ -79,7 +79,7 @@ class tb_core;
   int offset_mode;     // 0 random split, 1 zero offset
 
   // commit pairing, off in the original tests so their random streams are unchanged
-  bit commit_pair;           // a store commits with the loads ahead of it
+  bit commit_pair;           // a store commits with the loads next to it in program order
   int commit_flagged_pct;    // percent of chances to present a reported head load
   bit cmt_order_soft;        // record a slot order breach instead of failing at once
   int cmt_order_errors;
