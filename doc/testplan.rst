@@ -60,6 +60,10 @@ each thread or a virtual core writes. It predicts or checks the following.
   when an older overlapping store of the thread resolved its address less than three
   cycles before the load issue or later. Such a load is marked stale and must never be
   committed, so the block has to report it. A committed load is checked again at commit.
+* Commit slots. Program order among the slots presented in one cycle comes from the ROB
+  queue. A slot must not be accepted while an older slot of the same thread in that cycle is
+  refused, which covers the store slot behind refused load slots as well as load slot 1.
+  A reported load presented for commit must be refused.
 * Late answers. A load answered miss gets exactly one late answer, after its miss
   response, and none once it is flushed.
 * Atomics. An LR is translated with read permission, an SC or AMO with store permission,
@@ -110,6 +114,11 @@ after that ReleaseData completed. The L2 itself never
 probes a line between its grant and the GrantAck, and grants a line again only after that
 GrantAck.
 
+Directed tests can hold a probe or a grant back until a given cycle (``probe_at`` and
+``grant_not_before`` in the L2 model). The cycle named is the first cycle the message is
+presented on the pins. Back-pressure from the block can still delay the transfer, so the
+tests print and judge the cycles that were observed, not the ones that were asked for.
+
 Interpretations
 ---------------
 
@@ -134,6 +143,18 @@ The interface specification leaves a few choices open. We assume:
   cycles, and 100 cycles for the LR, SC, load, store and release of the critical section.
 * An SC whose reservation is valid, on its line, and untouched since the LR, to a line
   still in M, is expected to succeed. The specification only says when it may succeed.
+* The commit ports carry no position field. We assume that the block orders the store slot
+  against the load slots of the same thread from the queue positions recorded at dispatch,
+  and that a core may present a load that has been reported while its flush is pending.
+* A load reaches the MSHR file in S3, two cycles after its issue. The last grant beat is
+  taken in the cycle where ``gnt_valid`` and ``gnt_ready`` are both high, and the earliest
+  cycle it can be in the array is the next one. ``merge_last_beat`` therefore places the S3
+  of a secondary miss from three cycles before to four cycles after the last beat, and
+  calls offset 0 the merge in the cycle of the last beat.
+* A store micro-TLB is not visible at the ports. The micro-TLB tests rely only on its
+  effects: a replay ``tlb_miss`` and one walk for a page that neither TLB holds, no walk for
+  a page that the DTLB holds, the new translation after SFENCE.VMA or an ASID change, and a
+  page fault for a store to a page without W or D.
 * For ``isolation`` the time from a thread-0 miss to its MSHR is the number of cycles
   between the first issue of the load and the issue that was answered miss, measured on
   the response ports. It is zero when the first issue gets an MSHR, and one
@@ -366,6 +387,80 @@ The replay has these limits:
   dispatch and issue timing are the core model's, not those of a pipeline.
 * Translation is not exercised. Only Bare mode is replayed.
 
+Store path and corner-case tests
+--------------------------------
+
+These tests are in their own include of the testbench. The throughput tests print their
+figures in the form of ``store_throughput`` and measure over the same steady window, which
+starts 16 cycles after the first and ends 16 cycles before the last load value, or store
+response when no loads run. The target is one 8-byte store per cycle, and two loads per cycle
+where loads run beside the stores.
+
+============================== =================================================================
+Test                           What it checks
+============================== =================================================================
+commit_order                   a reported load and the younger store of its thread are presented
+                               for commit in one cycle, the store must be refused, and after the
+                               flush from the load neither thread nor the L2 sees the store
+random_c1                      random traffic on two lines per thread in which the core presents
+                               a store for commit together with the loads ahead of it or behind
+                               it, and presents reported loads while their flush waits, under
+                               the commit slot rule of the model, fails unless each kind of
+                               pair was presented
+utlb_walk                      a store to a page in neither TLB replays ``tlb_miss``, one walk,
+                               then completes, a store to a page loaded before makes no walk
+utlb_sfence                    stores fill the micro-TLB, the page is remapped, and the store
+                               after SFENCE.VMA of the page, and the store after an ASID change,
+                               reach the new physical pages, checked from thread 1 and the L2
+utlb_dirty                     page faults for a store to a clean page held by the DTLB, to a
+                               page that lost D (with SFENCE.VMA) after stores used it, and to a
+                               read-only page, loads of the page still complete
+utlb_store_throughput          ``store_throughput`` under Sv39 with the store page in the
+                               micro-TLB before the run, fails below 2.0 loads and 1.0 stores
+store_throughput_4lines        stores alone cycling over four lines held in M, fails below 1.0
+store_throughput_12lines       stores alone cycling over 12 lines held in M, fails below 1.0
+store_throughput_12lines_loads the 12-line case beside two bank-disjoint hits per cycle, fails
+                               below 2.0 and 1.0. The four-line case beside two loads is
+                               ``store_throughput_interleaved``
+merge_last_beat                a secondary miss to the last beat with its S3 swept from three
+                               cycles before to four after the last grant beat on both pipes,
+                               prints each answer, checks value, one acquire and one late
+                               answer, fails if no secondary miss merged in the cycle of the
+                               last beat
+store_miss_after_load_fill     a thread-1 store commits while thread 0's GetS for the line is
+                               held, the grant is released 0 to 30 cycles later, the store must
+                               send Upgrade after an S grant and nothing after an E grant
+probe_during_partial_drain     a byte store drains into an E line while a probe toS is presented
+                               from 2 cycles before to 14 after its commit, the L2 must get the
+                               byte with the probe data or through a later acquire, fails unless
+                               both answers were seen
+victim_takes_upgrade_way       a store drains into an S line that is the least recently used way
+                               of a full set while a miss to that set is issued from 4 cycles
+                               before to 19 after the commit, the S line and the missing line
+                               must hold the model's values afterwards, fails unless the sweep
+                               saw both an Upgrade and the S line taken by the victim
+============================== =================================================================
+
+On this branch the commit slot rule, the micro-TLB and the pipelined drain are not built,
+so ``commit_order`` and ``random_c1`` fail on the rule and the three new throughput tests on
+their figures. The tests that pass were shown to fail for the reason they check by one
+deliberate test bug each, applied to a copy of the testbench and never committed:
+
+====================================== ================================ =====================
+Deliberate test bug                    Test                             Failure seen
+====================================== ================================ =====================
+no SFENCE.VMA after the remap          ``utlb_sfence``                  stale word read back
+no SFENCE.VMA after D is cleared       ``utlb_dirty``                   store done where the
+                                                                        model expects a fault
+L2 keeps its old copy on ProbeAckData  ``probe_during_partial_drain``,  L2 word differs from
+                                       ``victim_takes_upgrade_way``,    the model
+                                       ``store_miss_after_load_fill``
+last grant beat with one byte flipped  ``merge_last_beat``              load value differs
+                                                                        from the model
+walker answers the next PPN            ``utlb_walk``                    load value differs
+                                                                        from the model
+====================================== ================================ =====================
+
 Cover points
 ------------
 
@@ -376,10 +471,13 @@ flight when the crossing probe is sent, the Upgrade sent for an S line, thread 1
 a full queue half with a refused slot, a committed store waiting when reset is asserted,
 and a walk in flight when SFENCE.VMA is sent, ReleaseData of a reservation line after its LR,
 a probe reaching the lock lines during the spin, four probes offered while an AMO is in
-flight, 16 AMOs issued within 16 cycles of the other thread's store commit, and an atomic
-answered on each thread in the random atomics runs. Each Spike replay fails when no operation
-was issued ahead of an older one. Random tests and Spike replays print their counts of order
-violations, flushes and acquires.
+flight, 16 AMOs issued within 16 cycles of the other thread's store commit, an atomic
+answered on each thread in the random atomics runs, a reported load presented for commit
+with the next store of its thread (``random_c1``), a secondary miss merged in the cycle of
+the last grant beat (``merge_last_beat``), both probe answers across the drain sweep, and
+both an Upgrade and an eviction of the S line across the victim sweep. Each Spike replay
+fails when no operation was issued ahead of an older one. Random tests and Spike replays
+print their counts of order violations, flushes and acquires.
 
 Not covered yet
 ---------------
@@ -401,8 +499,16 @@ Not covered yet
   in different cycles.
 * The multi-core litmus suite with four instances is not built. Only SB between the two
   threads and CoRR against a virtual core are run.
-* The secondary miss that merges in the cycle the last grant beat is written is left to
-  the random tests.
+* Whether a secondary miss merged at a given cycle is seen only through its answer (miss and
+  a late answer, or data). ``merge_last_beat`` shows offset 0, but which cycle the array
+  write takes inside the block is not visible at the ports.
+* The probe and victim sweeps cover every offset around the drain, but which offset met the
+  drain's read cycle or the MSHR's allocation cycle cannot be seen at the ports. The sweeps
+  are judged by the change of answer across them.
+* The store micro-TLB, commit slot ordering and the pipelined drain are not built on this
+  branch, so ``commit_order``, ``random_c1`` and the three new store throughput tests are in
+  the expected-fail list. ``random_c1`` has only been seen to pass with reported loads left out
+  of the commit slots.
 * A probe that drops a write-back entry whose ReleaseData has not started cannot be told
   apart at the ports from a probe that takes the same dirty line from the cache, because
   both answer ProbeAckData. It is checked only for its consequences (no ReleaseData

@@ -1296,7 +1296,11 @@ task automatic run_test(string name);
     "atomic_counters":             begin t_atomic_counters(); counters = 1; end
     "random_a1":                   random_atomic_run(1);
     "random_a2":                   random_atomic_run(2);
-    default: $fatal(1, "unknown test %s", name);
+    default: begin
+      bit found;
+      run_store_test(name, found);
+      if (!found) $fatal(1, "unknown test %s", name);
+    end
   endcase
   if (name.substr(0, 6) != "random_") drain_and_check(counters);
 endtask
