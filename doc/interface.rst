@@ -560,7 +560,9 @@ Where requests meet
 
 * Two loads to one line in one cycle that both miss make one MSHR with two targets.
 * A load to a line whose fill has received the load's beat returns data (hit under
-  fill). A load to a beat not yet received is answered miss and then late.
+  fill). A load to a beat not yet received is answered miss and then late. A beat taken
+  on the grant channel in cycle t counts as received for a load issued in cycle t-1 or
+  later (S3 in cycle t+1 or later). A load whose S3 is in cycle t merges as a target.
 * A store and a younger load of the thread checking addresses in the same cycle: the
   load is reported on the order violation port if it overlaps.
 * A committed store and a later load of its thread always meet in the block: the load
