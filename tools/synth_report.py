@@ -1,0 +1,185 @@
+#!/usr/bin/env python3
+"""Summarize the reports of make synth: gatesyn's results and netlist, laypnr's timing."""
+
+import re
+import sys
+from collections import Counter
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+PATH_COUNT = 10
+MACRO = "fakeram_256x64"
+FLOP_PREFIX = "DFF"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(folder, name):
+    path = folder / name
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    text = path.read_text()
+    if not text.strip():
+        raise ReportError(f"empty report {path}")
+    return path, text.splitlines()
+
+
+def one_number(folder, name, pattern):
+    path, lines = read(folder, name)
+    found = [re.fullmatch(pattern, line.strip()) for line in lines if line.strip()]
+    if len(found) != 1 or found[0] is None:
+        raise ReportError(f"{path}: expected one line matching '{pattern}'")
+    return float(found[0].group(1))
+
+
+# SYNTHESIS RESULTS
+def synth_results(folder):
+    path, lines = read(folder, "results.rpt")
+    fields = {}
+    for line in lines:
+        if line.startswith("#") or line.startswith("slacks are"):
+            continue
+        match = re.fullmatch(r"(cells|registers|area|worst slack|total negative slack|cpu|peak memory)"
+                             r" (-?[0-9.]+|none)( s| MB)?", line.strip())
+        if not match:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        fields[match.group(1)] = match.group(2)
+    for key in ("cells", "registers", "area", "worst slack"):
+        if key not in fields:
+            raise ReportError(f"{path}: no '{key}' line")
+    return fields
+
+
+# NETLIST CENSUS
+def census(folder):
+    path, lines = read(folder, "lw_top.v")
+    by_unit = Counter()
+    flops = 0
+    macros = 0
+    in_module = False
+    for line in lines:
+        text = line.strip()
+        if text.startswith("module "):
+            if in_module:
+                raise ReportError(f"{path}: more than one module, the netlist is not flat")
+            in_module = True
+            continue
+        match = re.fullmatch(r"([A-Za-z_][A-Za-z0-9_]*) +(\\\S+|[A-Za-z_][A-Za-z0-9_$]*) +\(", text)
+        if not match:
+            continue
+        cell, name = match.group(1), match.group(2).lstrip("\\")
+        if cell in ("module", "input", "output", "wire", "assign"):
+            raise ReportError(f"{path}: cannot parse '{text}'")
+        unit = name.split(".", 1)[0] if "." in name else "lw_top"
+        by_unit[unit] += 1
+        if cell.startswith(FLOP_PREFIX):
+            flops += 1
+        if cell == MACRO:
+            macros += 1
+    if not by_unit:
+        raise ReportError(f"{path}: no cell instances found")
+    return by_unit, flops, macros
+
+
+# TIMING
+def corner_slacks(folder, corner):
+    wns = one_number(folder, f"{corner}.wns.rpt", r"worst slack max (-?[0-9.]+)")
+    tns = one_number(folder, f"{corner}.tns.rpt", r"tns max (-?[0-9.]+)")
+    path, lines = read(folder, f"{corner}.hold.rpt")
+    hold = None
+    hold_tns = None
+    for line in lines:
+        text = line.strip()
+        if not text:
+            continue
+        match = re.fullmatch(r"worst slack min (-?[0-9.]+)", text)
+        if match:
+            hold = float(match.group(1))
+            continue
+        match = re.fullmatch(r"tns min (-?[0-9.]+)", text)
+        if match:
+            hold_tns = float(match.group(1))
+            continue
+        raise ReportError(f"{path}: cannot parse '{text}'")
+    if hold is None or hold_tns is None:
+        raise ReportError(f"{path}: no hold slack or hold TNS line")
+    return wns, tns, hold, hold_tns
+
+
+def unit_of(point):
+    if "(input port" in point or "(output port" in point:
+        return "port"
+    name = point.split()[0].lstrip("\\")
+    return name.split(".", 1)[0] if "." in name else "lw_top"
+
+
+def worst_paths(folder, corner):
+    path, lines = read(folder, f"{corner}.setup_paths.rpt")
+    paths = []
+    start = end = None
+    for line in lines:
+        text = line.strip()
+        if text.startswith("Startpoint:"):
+            start = text.split(":", 1)[1].strip()
+        elif text.startswith("Endpoint:"):
+            end = text.split(":", 1)[1].strip()
+        elif re.search(r"\bslack\b", text) and ("VIOLATED" in text or "MET" in text):
+            match = re.fullmatch(r"(-?[0-9.]+) +slack \((VIOLATED|MET)\)", text)
+            if not match or start is None or end is None:
+                raise ReportError(f"{path}: cannot parse slack line '{text}'")
+            paths.append((float(match.group(1)), start, end))
+            start = end = None
+    if not paths:
+        raise ReportError(f"{path}: no paths found")
+    return paths[:PATH_COUNT]
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: synth_report.py BUILD_FOLDER", file=sys.stderr)
+        return 2
+    folder = Path(sys.argv[1])
+    try:
+        results = synth_results(folder)
+        by_unit, flops, macros = census(folder)
+        corners = {corner: corner_slacks(folder, corner) for corner in CORNERS}
+        paths = worst_paths(folder, "WC")
+    except ReportError as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 1
+
+    total = sum(by_unit.values())
+    if total != int(results["cells"]):
+        print(f"error: netlist holds {total} cells, results.rpt says {results['cells']}", file=sys.stderr)
+        return 1
+    if flops != int(results["registers"]):
+        print(f"error: netlist holds {flops} flops, results.rpt says {results['registers']} registers",
+              file=sys.stderr)
+        return 1
+
+    print("Timing (ps, ideal clocks, pin loads only)")
+    print(f"  {'corner':<8}{'WNS':>10}{'TNS':>14}{'hold WNS':>10}{'hold TNS':>12}")
+    for corner, (wns, tns, hold, hold_tns) in corners.items():
+        print(f"  {corner:<8}{wns:>10.1f}{tns:>14.1f}{hold:>10.1f}{hold_tns:>12.1f}")
+    print(f"  synthesis estimate at WC with wires: worst slack {float(results['worst slack']):.1f}")
+    print()
+    print(f"Worst {len(paths)} setup paths at WC")
+    print(f"  {'slack':>9}  {'start unit':<12}{'end unit':<12}start -> end")
+    for slack, start, end in paths:
+        print(f"  {slack:>9.1f}  {unit_of(start):<12}{unit_of(end):<12}{start.split()[0]} -> {end.split()[0]}")
+    print()
+    print("Cells by unit")
+    for unit, count in sorted(by_unit.items(), key=lambda item: -item[1]):
+        print(f"  {unit:<16}{count:>9}")
+    print(f"  {'total':<16}{total:>9}")
+    print()
+    print(f"Flops {flops}")
+    print(f"Macros {macros} ({MACRO})")
+    print(f"Area {results['area']} um2")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

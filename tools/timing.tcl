@@ -1,0 +1,24 @@
+# laypnr script that times the synthesized netlist at one corner for make synth.
+# laypnr takes no words after its script, so the inputs come from the environment.
+# Clocks are ideal and wires carry pin load only, as nothing is placed yet.
+
+set netlist  $::env(TIMING_NETLIST)
+set sdc_file $::env(TIMING_SDC)
+set corner   $::env(TIMING_CORNER)
+set out_dir  $::env(TIMING_DIR)
+set libs     $::env(TIMING_LIBS)
+
+foreach lib $libs {
+  read_liberty $lib
+}
+read_verilog $netlist
+link_design lw_top
+read_sdc $sdc_file
+
+report_worst_slack -max -digits 1 > $out_dir/$corner.wns.rpt
+report_tns -max -digits 1 > $out_dir/$corner.tns.rpt
+report_worst_slack -min -digits 1 > $out_dir/$corner.hold.rpt
+report_tns -min -digits 1 >> $out_dir/$corner.hold.rpt
+report_checks -path_delay max -group_path_count 10 -format end -digits 1 > $out_dir/$corner.setup_ends.rpt
+report_checks -path_delay max -group_path_count 10 -fields {fanout} -digits 1 > $out_dir/$corner.setup_paths.rpt
+report_checks -path_delay min -group_path_count 10 -format end -digits 1 > $out_dir/$corner.hold_ends.rpt
