@@ -313,7 +313,8 @@ module lw_csb #(
         if (pick_pos >= CSB_ENTRIES) begin
           pick_pos = pick_pos - CSB_ENTRIES;
         end
-        if (drain_ready[pick_pos] && (ent_thread_q[pick_pos] == pick_t[0])) begin
+        if (drain_ready[pick_pos[CSB_IDX_W-1:0]] &&
+            (ent_thread_q[pick_pos[CSB_IDX_W-1:0]] == pick_t[0])) begin
           pick_found[pick_t]                    = 1'b1;
           pick_idx[pick_t*CSB_IDX_W+:CSB_IDX_W] = pick_pos[CSB_IDX_W-1:0];
         end
@@ -629,8 +630,8 @@ module lw_csb #(
       for (fwd_k = 0; fwd_k < 8; fwd_k = fwd_k + 1) begin
         fwd_pos = fwd_k + {{(32 - LW_OFF_W) {1'b0}}, fwd_off};
         if (fwd_pos < LW_LINE_BYTES) begin
-          fwd_shift_mask[fwd_k]      = fwd_line_mask[fwd_pos];
-          fwd_shift_data[8*fwd_k+:8] = fwd_line_data[8*fwd_pos+:8];
+          fwd_shift_mask[fwd_k]      = fwd_line_mask[fwd_pos[LW_OFF_W-1:0]];
+          fwd_shift_data[8*fwd_k+:8] = fwd_line_data[8*fwd_pos[LW_OFF_W-1:0]+:8];
         end else begin
           fwd_shift_mask[fwd_k]      = 1'b0;
           fwd_shift_data[8*fwd_k+:8] = 8'h00;

@@ -61,6 +61,7 @@ module lw_csr #(
   integer                         clear_i;
   integer                         count_i;
   integer                         stall_t;
+  integer                         read_i;
 
   // REGISTERS
   reg     [                  7:0] way_mask_t0_q;
@@ -210,7 +211,14 @@ module lw_csr #(
         read_value = {
           {(64 - MSHR_IDX_W - 1) {1'b0}}, mshr_occ[block_thread*(MSHR_IDX_W+1)+:MSHR_IDX_W+1]
         };
-        default: read_value = event_cnt_q[block_slot*CNT_BITS+:CNT_BITS];
+        default: begin
+          read_value = 64'h0;
+          for (read_i = 0; read_i < 2 * EVENTS; read_i = read_i + 1) begin
+            if (block_slot == read_i[SLOT_W-1:0]) begin
+              read_value = event_cnt_q[read_i*CNT_BITS+:CNT_BITS];
+            end
+          end
+        end
       endcase
     end
   end

@@ -150,14 +150,87 @@ module lw_sq #(
     end
   end
 
-  // STORE PIPE READ
+  // ENTRY READS
+  // Reads compare the entry number, so an index past the thread's half reads zeros
+  // instead of running past the array or into the other thread's half.
   wire [SQ_IDX_W:0] rd_ent = ent_of(sq_rd_thread, sq_rd_idx);
+  wire rd_in_half = {1'b0, sq_rd_idx} < SQ_ENTRIES[SQ_IDX_W:0];
 
-  assign sq_rd_valid   = ent_valid[rd_ent];
-  assign sq_rd_op      = ent_op[rd_ent];
-  assign sq_rd_size    = ent_size[rd_ent];
-  assign sq_rd_rob     = ent_rob[rd_ent];
-  assign sq_rd_lq_snap = ent_lq_snap[rd_ent];
+  reg                 rd_valid;
+  reg [ LW_SOP_W-1:0] rd_op;
+  reg [LW_SIZE_W-1:0] rd_size;
+  reg [    ROB_W-1:0] rd_rob;
+  reg [ LQ_PTR_W-1:0] rd_lq_snap;
+  reg                 cmt_valid;
+  reg [ LW_SOP_W-1:0] cmt_op;
+  reg                 cmt_committed;
+  reg                 head0_valid;
+  reg                 head0_committed;
+  reg                 head1_valid;
+  reg                 head1_committed;
+  reg [     PA_W-1:0] csb_pa;
+  reg [LW_SIZE_W-1:0] csb_size;
+  reg [         63:0] csb_data;
+
+  wire [SQ_IDX_W:0] cmt_ent;
+  wire cmt_in_half = {1'b0, cmt_st_sq_idx} < SQ_ENTRIES[SQ_IDX_W:0];
+  wire [SQ_IDX_W:0] head_ent0;
+  wire [SQ_IDX_W:0] head_ent1;
+  wire [SQ_IDX_W:0] csb_ent;
+
+  integer r;
+
+  always @* begin
+    rd_valid        = 1'b0;
+    rd_op           = {LW_SOP_W{1'b0}};
+    rd_size         = {LW_SIZE_W{1'b0}};
+    rd_rob          = {ROB_W{1'b0}};
+    rd_lq_snap      = {LQ_PTR_W{1'b0}};
+    cmt_valid       = 1'b0;
+    cmt_op          = {LW_SOP_W{1'b0}};
+    cmt_committed   = 1'b0;
+    head0_valid     = 1'b0;
+    head0_committed = 1'b0;
+    head1_valid     = 1'b0;
+    head1_committed = 1'b0;
+    csb_pa          = {PA_W{1'b0}};
+    csb_size        = {LW_SIZE_W{1'b0}};
+    csb_data        = 64'd0;
+    for (r = 0; r < ENTRIES; r = r + 1) begin
+      if (rd_in_half && rd_ent == r[SQ_IDX_W:0]) begin
+        rd_valid   = ent_valid[r];
+        rd_op      = ent_op[r];
+        rd_size    = ent_size[r];
+        rd_rob     = ent_rob[r];
+        rd_lq_snap = ent_lq_snap[r];
+      end
+      if (cmt_in_half && cmt_ent == r[SQ_IDX_W:0]) begin
+        cmt_valid     = ent_valid[r];
+        cmt_op        = ent_op[r];
+        cmt_committed = ent_committed[r];
+      end
+      if (head_ent0 == r[SQ_IDX_W:0]) begin
+        head0_valid     = ent_valid[r];
+        head0_committed = ent_committed[r];
+      end
+      if (head_ent1 == r[SQ_IDX_W:0]) begin
+        head1_valid     = ent_valid[r];
+        head1_committed = ent_committed[r];
+      end
+      if (csb_ent == r[SQ_IDX_W:0]) begin
+        csb_pa   = ent_pa[r];
+        csb_size = ent_size[r];
+        csb_data = ent_data[r];
+      end
+    end
+  end
+
+  // STORE PIPE READ
+  assign sq_rd_valid   = rd_valid;
+  assign sq_rd_op      = rd_op;
+  assign sq_rd_size    = rd_size;
+  assign sq_rd_rob     = rd_rob;
+  assign sq_rd_lq_snap = rd_lq_snap;
 
   // DRAIN STATE
   assign st_drained[0] = head_q[0] == cmt_q[0] && ~csb_thread_busy[0];
@@ -166,9 +239,9 @@ module lw_sq #(
   // COMMIT
   // FENCE, LR, SC and AMO commit only on a drained thread. They are then at the head,
   // so they free in the commit cycle.
-  wire [SQ_IDX_W:0] cmt_ent = ent_of(cmt_st_thread, cmt_st_sq_idx);
-  wire cmt_barrier = ent_valid[cmt_ent] && ent_op[cmt_ent] != LW_SOP_STORE;
-  wire cmt_ok = ent_valid[cmt_ent] && ~ent_committed[cmt_ent] &&
+  assign cmt_ent = ent_of(cmt_st_thread, cmt_st_sq_idx);
+  wire cmt_barrier = cmt_valid && cmt_op != LW_SOP_STORE;
+  wire cmt_ok = cmt_valid && ~cmt_committed &&
                 cmt_st_sq_idx == cmt_q[cmt_st_thread][SQ_IDX_W-1:0];
 
   assign cmt_st_ready = rst_n && (~cmt_barrier || st_drained[cmt_st_thread]);
@@ -177,24 +250,21 @@ module lw_sq #(
   assign sq_misuse = cmt_st_valid && cmt_st_ready && ~cmt_ok;
 
   // HAND-OFF TO THE CSB
-  wire [SQ_IDX_W:0] head_ent0 = {1'b0, head_q[0][SQ_IDX_W-1:0]};
-  wire [SQ_IDX_W:0] head_ent1 = ent_of(1'b1, head_q[1][SQ_IDX_W-1:0]);
-  wire [1:0] csb_cand = {
-    ent_valid[head_ent1] && ent_committed[head_ent1],
-    ent_valid[head_ent0] && ent_committed[head_ent0]
-  };
+  assign head_ent0 = {1'b0, head_q[0][SQ_IDX_W-1:0]};
+  assign head_ent1 = ent_of(1'b1, head_q[1][SQ_IDX_W-1:0]);
+  wire [1:0] csb_cand = {head1_valid && head1_committed, head0_valid && head0_committed};
   // The choice is held while the CSB stalls it, so the offered store stays stable.
   reg csb_hold;
   reg csb_hold_thread;
   wire csb_sel = csb_hold ? csb_hold_thread : csb_cand[1] && (~csb_cand[0] || ~last_thread);
-  wire [SQ_IDX_W:0] csb_ent = csb_sel ? head_ent1 : head_ent0;
+  assign csb_ent = csb_sel ? head_ent1 : head_ent0;
   wire csb_take = csb_cmt_valid && csb_cmt_ready;
 
   assign csb_cmt_valid  = |csb_cand;
   assign csb_cmt_thread = csb_sel;
-  assign csb_cmt_pa     = ent_pa[csb_ent];
-  assign csb_cmt_size   = ent_size[csb_ent];
-  assign csb_cmt_data   = ent_data[csb_ent];
+  assign csb_cmt_pa     = csb_pa;
+  assign csb_cmt_size   = csb_size;
+  assign csb_cmt_data   = csb_data;
 
   // FLUSH SQUASH
   // An entry committed in the flush cycle is kept, so the commit wins over a flush that
@@ -246,10 +316,12 @@ module lw_sq #(
       csb_hold        <= csb_cmt_valid && ~csb_cmt_ready;
       csb_hold_thread <= csb_sel;
 
-      if (sq_wr_valid && ent_valid[ent_of(sq_wr_thread, sq_wr_idx)]) begin
-        ent_known[ent_of(sq_wr_thread, sq_wr_idx)] <= 1'b1;
-        ent_pa[ent_of(sq_wr_thread, sq_wr_idx)]    <= sq_wr_pa;
-        ent_data[ent_of(sq_wr_thread, sq_wr_idx)]  <= sq_wr_data;
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (sq_wr_valid && ent_valid[e] && ent_of(sq_wr_thread, sq_wr_idx) == e[SQ_IDX_W:0]) begin
+          ent_known[e] <= 1'b1;
+          ent_pa[e]    <= sq_wr_pa;
+          ent_data[e]  <= sq_wr_data;
+        end
       end
 
       if (cmt_take) begin

@@ -31,17 +31,6 @@ module lw_sq_fwd #(
 
   localparam SQ_PTR_W = SQ_IDX_W + 1;
 
-  function [SQ_IDX_W-1:0] idx_add;
-    input [SQ_IDX_W-1:0] idx;
-    input [SQ_IDX_W-1:0] count;
-    reg [SQ_IDX_W:0] sum;
-    begin
-      sum = {1'b0, idx} + {1'b0, count};
-      if (sum >= SQ_ENTRIES[SQ_IDX_W:0]) idx_add = sum[SQ_IDX_W-1:0] - SQ_ENTRIES[SQ_IDX_W-1:0];
-      else idx_add = sum[SQ_IDX_W-1:0];
-    end
-  endfunction
-
   // SNAPSHOT AGE
   // The snapshot carries a wrap bit, so a load dispatched behind a full SQ sees every
   // entry as older.
@@ -54,42 +43,78 @@ module lw_sq_fwd #(
   wire [6:0] ld_start = {1'b0, ld_pa_s2[5:0]};
   wire [6:0] ld_end = ld_start + (7'd1 << ld_size_s2);
 
-  // YOUNGEST OLDER OVERLAPPING STORE
-  reg [SQ_IDX_W-1:0] scan_idx;
-  reg [SQ_IDX_W:0] scan_ent;
-  reg [PA_W-1:0] st_pa;
-  reg [6:0] st_start;
-  reg [6:0] st_end;
-  reg hit;
-  reg covered;
-  reg [2:0] shift;
-  reg [63:0] st_data;
+  // PER-SLOT COMPARE
+  // Every slot of the load's thread is compared at once. A slot is older when its
+  // distance from the head is below the snapshot age.
+  reg [SQ_ENTRIES-1:0] older;
+  reg [SQ_ENTRIES-1:0] match;
+  reg [SQ_ENTRIES-1:0] wrapped;
+  reg [SQ_ENTRIES-1:0] slot_covered;
+  reg [  SQ_IDX_W:0] slot_age;
+  reg [      PA_W-1:0] st_pa;
+  reg [           6:0] st_start;
+  reg [           6:0] st_end;
+  reg [           1:0] st_size;
+  reg [       3*SQ_ENTRIES-1:0] slot_shift;
+  reg [      64*SQ_ENTRIES-1:0] slot_data;
   reg barrier;
 
-  integer k;
+  integer i;
 
   always @* begin
-    hit     = 1'b0;
+    barrier = 1'b0;
+    for (i = 0; i < SQ_ENTRIES; i = i + 1) begin
+      if (i >= head[SQ_IDX_W-1:0]) slot_age = i[SQ_IDX_W:0] - {1'b0, head[SQ_IDX_W-1:0]};
+      else slot_age = i[SQ_IDX_W:0] + SQ_ENTRIES[SQ_IDX_W:0] - {1'b0, head[SQ_IDX_W-1:0]};
+      older[i]   = slot_age < snap_age;
+      wrapped[i] = i < head[SQ_IDX_W-1:0];
+      if (ld_thread_s2) begin
+        st_pa                = sq_pa[(SQ_ENTRIES+i)*PA_W+:PA_W];
+        st_size              = sq_size[2*(SQ_ENTRIES+i)+:2];
+        slot_data[64*i+:64]  = sq_data[64*(SQ_ENTRIES+i)+:64];
+        match[i]             = sq_store_known[SQ_ENTRIES+i];
+        if (older[i] && sq_barrier[SQ_ENTRIES+i]) barrier = 1'b1;
+      end else begin
+        st_pa                = sq_pa[i*PA_W+:PA_W];
+        st_size              = sq_size[2*i+:2];
+        slot_data[64*i+:64]  = sq_data[64*i+:64];
+        match[i]             = sq_store_known[i];
+        if (older[i] && sq_barrier[i]) barrier = 1'b1;
+      end
+      st_start             = {1'b0, st_pa[5:0]};
+      st_end               = st_start + (7'd1 << st_size);
+      match[i]             = match[i] && older[i] && st_pa[PA_W-1:6] == ld_pa_s2[PA_W-1:6] &&
+                             st_start < ld_end && ld_start < st_end;
+      slot_covered[i]      = st_start <= ld_start && ld_end <= st_end;
+      slot_shift[3*i+:3]   = ld_start[2:0] - st_start[2:0];
+    end
+  end
+
+  // YOUNGEST OLDER OVERLAPPING STORE
+  // Slots below the head are younger than those at or above it, so the highest match
+  // among them wins, and otherwise the highest match at or above the head.
+  wire [SQ_ENTRIES-1:0] cand = |(match & wrapped) ? (match & wrapped) : match;
+  reg  [SQ_ENTRIES-1:0] pick;
+  reg                   seen;
+  reg                   hit;
+  reg                   covered;
+  reg  [           2:0] shift;
+  reg  [          63:0] st_data;
+
+  always @* begin
+    seen = 1'b0;
+    for (i = SQ_ENTRIES - 1; i >= 0; i = i - 1) begin
+      pick[i] = cand[i] && ~seen;
+      seen    = seen || cand[i];
+    end
+    hit     = |match;
     covered = 1'b0;
     shift   = 3'd0;
     st_data = 64'd0;
-    barrier = 1'b0;
-    for (k = 0; k < SQ_ENTRIES; k = k + 1) begin
-      scan_idx = idx_add(head[SQ_IDX_W-1:0], k[SQ_IDX_W-1:0]);
-      scan_ent = ld_thread_s2 ? SQ_ENTRIES[SQ_IDX_W:0] + {1'b0, scan_idx} : {1'b0, scan_idx};
-      st_pa    = sq_pa[scan_ent*PA_W+:PA_W];
-      st_start = {1'b0, st_pa[5:0]};
-      st_end   = st_start + (7'd1 << sq_size[2*scan_ent+:2]);
-      if (k < snap_age) begin
-        if (sq_barrier[scan_ent]) barrier = 1'b1;
-        if (sq_store_known[scan_ent] && st_pa[PA_W-1:6] == ld_pa_s2[PA_W-1:6] && st_start < ld_end &&
-            ld_start < st_end) begin
-          hit     = 1'b1;
-          covered = st_start <= ld_start && ld_end <= st_end;
-          shift   = ld_start[2:0] - st_start[2:0];
-          st_data = sq_data[64*scan_ent+:64];
-        end
-      end
+    for (i = 0; i < SQ_ENTRIES; i = i + 1) begin
+      covered = covered | (pick[i] & slot_covered[i]);
+      shift   = shift | ({3{pick[i]}} & slot_shift[3*i+:3]);
+      st_data = st_data | ({64{pick[i]}} & slot_data[64*i+:64]);
     end
   end
 

@@ -221,7 +221,7 @@ module lw_mshr_entry #(
     for (i = MSHRS - 1; i >= 0; i = i - 1) begin
       scan = {{(32 - MSHR_IDX_W) {1'b0}}, vic_ptr} + i;
       if (scan >= MSHRS) scan = scan - MSHRS;
-      if (vic_want[scan]) begin
+      if (vic_want[scan[MSHR_IDX_W-1:0]]) begin
         vic_any = 1'b1;
         vic_sel = scan[MSHR_IDX_W-1:0];
       end
