@@ -25,6 +25,7 @@ elab:
 	@grep -q '"exit_code": *0' $(BUILD)/elab/record.json || { echo "error: elab record does not say pass" >&2; exit 1; }
 	@if [ -s $(BUILD)/elab/latch.txt ]; then echo "error: latches or gates found" >&2; cat $(BUILD)/elab/latch.txt; exit 1; fi
 	@if grep -F '[SV-227]' $(BUILD)/elab/lint.log; then echo "error: a variable becomes a latch" >&2; exit 1; fi
+	@if grep -F '[SV-276]' $(BUILD)/elab/lint.log; then echo "error: a read can pass the end of its array" >&2; exit 1; fi
 
 # SIMULATOR OPTION
 # The simulator compiles and runs in one call, so the build step only checks the sources.
