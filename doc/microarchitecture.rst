@@ -100,6 +100,14 @@ of its thread, and every committed store still in the SQ counts as older than ev
 uncommitted load of its thread, whatever the ROB ids. Older stores whose address is
 unknown are passed over.
 
+The search for loads that a store's address makes stale runs in the cycle after the
+store's S2, on the registered store check (``st_chk_*``), because the DTLB compare and
+a search over 32 LQ entries do not fit one cycle together. It sees loads whose address
+is recorded in the LQ. A load that was in S2 with the store has recorded its address
+by then. A load in S2 in the search cycle is left out, because it already finds the
+store in the SQ. A violation therefore reaches the order violation port one cycle
+later than a search in S2 would report it, and no later than the store's response.
+
 The LSQ watches the load responses and the late port to track each load. A response
 of kind data or exception, or a late answer, makes the load performed. Replay returns
 it to not issued. Miss leaves it waiting for its late answer.

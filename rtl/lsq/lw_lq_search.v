@@ -20,7 +20,6 @@ module lw_lq_search #(
     input wire [           1:0] pipe_addr_thread_s2,
     input wire [2*LQ_IDX_W-1:0] pipe_addr_lq_idx_s2,
     input wire [    2*PA_W-1:0] pipe_addr_pa_s2,
-    input wire [           3:0] pipe_addr_size_s2,
 
     // STORE IN S2
     input wire              st_chk_valid,
@@ -45,17 +44,6 @@ module lw_lq_search #(
   localparam ENTRIES = 2 * LQ_ENTRIES;
   localparam LQ_DONE = 2'd3;
   localparam LQ_IDLE = 2'd0;
-
-  function [LQ_IDX_W-1:0] idx_add;
-    input [LQ_IDX_W-1:0] idx;
-    input [LQ_IDX_W-1:0] count;
-    reg [LQ_IDX_W:0] sum;
-    begin
-      sum = {1'b0, idx} + {1'b0, count};
-      if (sum >= LQ_ENTRIES[LQ_IDX_W:0]) idx_add = sum[LQ_IDX_W-1:0] - LQ_ENTRIES[LQ_IDX_W-1:0];
-      else idx_add = sum[LQ_IDX_W-1:0];
-    end
-  endfunction
 
   function [LQ_IDX_W-1:0] age_of;
     input [LQ_IDX_W-1:0] idx;
@@ -104,8 +92,8 @@ module lw_lq_search #(
   // the pipe here.
   reg     [ ENTRIES-1:0] in_s2;
   reg     [    PA_W-1:0] eff_pa  [0:ENTRIES-1];
-  reg     [         1:0] eff_size[0:ENTRIES-1];
   reg     [ ENTRIES-1:0] passed;
+  reg     [ ENTRIES-1:0] recorded;
   reg     [ ENTRIES-1:0] unperf;
   reg     [LQ_IDX_W-1:0] age     [0:ENTRIES-1];
   reg     [LQ_IDX_W-1:0] head_idx[        0:1];
@@ -126,19 +114,44 @@ module lw_lq_search #(
     for (e = 0; e < ENTRIES; e = e + 1) begin
       in_s2[e]    = 1'b0;
       eff_pa[e]   = lq_pa[e*PA_W+:PA_W];
-      eff_size[e] = lq_size[2*e+:2];
       for (p = 0; p < 2; p = p + 1) begin
         if (pipe_addr_valid_s2[p] && pipe_addr_thread_s2[p] == (e >= LQ_ENTRIES) &&
             pipe_addr_lq_idx_s2[p*LQ_IDX_W+:LQ_IDX_W] == ent_idx[e]) begin
           in_s2[e]    = 1'b1;
           eff_pa[e]   = pipe_addr_pa_s2[p*PA_W+:PA_W];
-          eff_size[e] = pipe_addr_size_s2[2*p+:2];
         end
       end
       passed[e] = lq_valid[e] && (lq_state[2*e+:2] != LQ_IDLE || in_s2[e]);
+      recorded[e] = lq_valid[e] && lq_state[2*e+:2] != LQ_IDLE && ~in_s2[e];
       unperf[e] = lq_valid[e] && (lq_state[2*e+:2] != LQ_DONE || in_s2[e]);
       age[e]    = age_of(ent_idx[e], head_idx[e>=LQ_ENTRIES]);
     end
+  end
+
+  // STORE CHECK REGISTER
+  // The store's translated address is checked a cycle after its S2, because the DTLB
+  // compare and this search do not fit one cycle together. A load that was in S2 with
+  // the store has written its entry by then. A load in S2 in the check cycle already
+  // sees the store in the SQ, so it is left out.
+  reg              chk_valid;
+  reg              chk_thread;
+  reg [  PA_W-1:0] chk_pa;
+  reg [       1:0] chk_size;
+  reg [LQ_IDX_W:0] chk_lq_snap;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_valid <= 1'b0;
+    end else begin
+      chk_valid <= st_chk_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    chk_thread  <= st_chk_thread;
+    chk_pa      <= st_chk_pa;
+    chk_size    <= st_chk_size;
+    chk_lq_snap <= st_chk_lq_snap;
   end
 
   // STORE-LOAD OVERLAP
@@ -147,49 +160,70 @@ module lw_lq_search #(
   reg [LQ_ENTRIES-1:0] st_cand;
   reg                  st_hit;
   reg [  LQ_IDX_W-1:0] st_pick;
-  reg [  LQ_IDX_W-1:0] scan_idx;
   reg [  LQ_PTR_W-1:0] st_head;
 
   always @* begin
-    st_head = lq_head[st_chk_thread*LQ_PTR_W+:LQ_PTR_W];
-    snap_full = st_chk_lq_snap[LQ_IDX_W] != st_head[LQ_IDX_W] &&
-                st_chk_lq_snap[LQ_IDX_W-1:0] == st_head[LQ_IDX_W-1:0];
-    snap_age = age_of(st_chk_lq_snap[LQ_IDX_W-1:0], st_head[LQ_IDX_W-1:0]);
+    st_head = lq_head[chk_thread*LQ_PTR_W+:LQ_PTR_W];
+    snap_full = chk_lq_snap[LQ_IDX_W] != st_head[LQ_IDX_W] &&
+                chk_lq_snap[LQ_IDX_W-1:0] == st_head[LQ_IDX_W-1:0];
+    snap_age = age_of(chk_lq_snap[LQ_IDX_W-1:0], st_head[LQ_IDX_W-1:0]);
     for (k = 0; k < LQ_ENTRIES; k = k + 1) begin
-      st_cand[k] = st_chk_valid && ~snap_full && passed[st_chk_thread*LQ_ENTRIES+k] &&
-                   age[st_chk_thread*LQ_ENTRIES+k] >= snap_age &&
+      st_cand[k] = chk_valid && ~snap_full && recorded[chk_thread*LQ_ENTRIES+k] &&
+                   age[chk_thread*LQ_ENTRIES+k] >= snap_age &&
                    overlap(
-        eff_pa[st_chk_thread*LQ_ENTRIES+k],
-        eff_size[st_chk_thread*LQ_ENTRIES+k],
-        st_chk_pa,
-        st_chk_size
+        lq_pa[(chk_thread*LQ_ENTRIES+k)*PA_W+:PA_W],
+        lq_size[2*(chk_thread*LQ_ENTRIES+k)+:2],
+        chk_pa,
+        chk_size
       );
     end
-    st_hit  = 1'b0;
-    st_pick = {LQ_IDX_W{1'b0}};
-    for (k = LQ_ENTRIES - 1; k >= 0; k = k - 1) begin
-      scan_idx = idx_add(st_head[LQ_IDX_W-1:0], k[LQ_IDX_W-1:0]);
-      if (st_cand[scan_idx]) begin
-        st_hit  = 1'b1;
-        st_pick = scan_idx;
-      end
+  end
+
+  // The oldest candidate wins: the lowest slot at or above the head, and otherwise the
+  // lowest slot below it.
+  reg [LQ_ENTRIES-1:0] st_late;
+  reg [LQ_ENTRIES-1:0] st_first;
+  reg                  st_seen;
+
+  always @* begin
+    for (k = 0; k < LQ_ENTRIES; k = k + 1) begin
+      st_late[k] = st_cand[k] && k >= st_head[LQ_IDX_W-1:0];
+    end
+    st_first = |st_late ? st_late : st_cand;
+    st_hit   = |st_cand;
+    st_seen  = 1'b0;
+    st_pick  = {LQ_IDX_W{1'b0}};
+    for (k = 0; k < LQ_ENTRIES; k = k + 1) begin
+      if (st_first[k] && ~st_seen) st_pick = k[LQ_IDX_W-1:0];
+      st_seen = st_seen || st_first[k];
     end
   end
 
   // OLDEST UNPERFORMED LOAD
+  // Found the same way as the store pick, then turned into an age.
   reg [         1:0] has_unperf;
   reg [LQ_IDX_W-1:0] oldest_unperf[0:1];
+  reg [LQ_ENTRIES-1:0] up_all;
+  reg [LQ_ENTRIES-1:0] up_late;
+  reg [LQ_ENTRIES-1:0] up_first;
+  reg                  up_seen;
+  reg [  LQ_IDX_W-1:0] up_pick;
 
   always @* begin
     for (t = 0; t < 2; t = t + 1) begin
-      has_unperf[t]    = 1'b0;
-      oldest_unperf[t] = {LQ_IDX_W{1'b0}};
-      for (k = LQ_ENTRIES - 1; k >= 0; k = k - 1) begin
-        if (unperf[t*LQ_ENTRIES+k] && (~has_unperf[t] || age[t*LQ_ENTRIES+k] < oldest_unperf[t])) begin
-          has_unperf[t]    = 1'b1;
-          oldest_unperf[t] = age[t*LQ_ENTRIES+k];
-        end
+      for (k = 0; k < LQ_ENTRIES; k = k + 1) begin
+        up_all[k]  = unperf[t*LQ_ENTRIES+k];
+        up_late[k] = unperf[t*LQ_ENTRIES+k] && k >= head_idx[t];
       end
+      up_first = |up_late ? up_late : up_all;
+      up_seen  = 1'b0;
+      up_pick  = {LQ_IDX_W{1'b0}};
+      for (k = 0; k < LQ_ENTRIES; k = k + 1) begin
+        if (up_first[k] && ~up_seen) up_pick = k[LQ_IDX_W-1:0];
+        up_seen = up_seen || up_first[k];
+      end
+      has_unperf[t]    = |up_all;
+      oldest_unperf[t] = age_of(up_pick, head_idx[t]);
     end
   end
 
@@ -217,7 +251,7 @@ module lw_lq_search #(
                     age[e] > oldest_unperf[e>=LQ_ENTRIES];
     end
     if (st_hit)
-      flag_set[st_chk_thread?LQ_ENTRIES[LQ_IDX_W:0]+{1'b0, st_pick} : {1'b0, st_pick}] = 1'b1;
+      flag_set[chk_thread?LQ_ENTRIES[LQ_IDX_W:0]+{1'b0, st_pick} : {1'b0, st_pick}] = 1'b1;
   end
 
 endmodule

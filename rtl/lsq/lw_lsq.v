@@ -285,7 +285,6 @@ module lw_lsq #(
       .pipe_addr_thread_s2(pipe_addr_thread_s2),
       .pipe_addr_lq_idx_s2(pipe_addr_lq_idx_s2),
       .pipe_addr_pa_s2    (pipe_addr_pa_s2),
-      .pipe_addr_size_s2  (pipe_addr_size_s2),
       .st_chk_valid       (sq_wr_valid),
       .st_chk_thread      (sq_wr_thread),
       .st_chk_pa          (sq_wr_pa),

@@ -283,6 +283,7 @@ module lsq_bench #(
     logic        reported;
     logic        busy;
     logic        exc;
+    int          addr_cyc;
   } load_t;
 
   typedef struct {
@@ -331,6 +332,7 @@ module lsq_bench #(
     int          idx;
     logic [7:0]  rob;
     int          s2_cyc;
+    int          chk_cyc;
     int          rsp_cyc;
     int          kind;
     int          cause;
@@ -930,6 +932,7 @@ module lsq_bench #(
       rec.idx       = sq[t][i].idx;
       rec.rob       = sq[t][i].rob;
       rec.s2_cyc    = cyc + 1;
+      rec.chk_cyc   = -1;
       rec.rsp_cyc   = cyc + 3;
       rec.pa        = gen_pa(sq[t][i].size, 1'b1);
       rec.data      = st_iss_data;
@@ -1424,28 +1427,33 @@ module lsq_bench #(
       end
     end
 
-    // store S2: write and younger-load search
+    // store S2: write, and the younger-load search in the next cycle
+    // The search sees loads whose address is recorded. A load in S2 in the search cycle
+    // already sees the store in the SQ.
     for (int q = 0; q < st_fl.size(); q++) begin
-      if (st_fl[q].s2_cyc == cyc && !st_fl[q].killed) begin
+      if (st_fl[q].chk_cyc == cyc) begin
         int t;
         int si;
         t  = st_fl[q].thread;
         si = find_st(t, st_fl[q].seq);
+        for (int i = 0; i < lq[t].size(); i++) begin
+          if (lq[t][i].num < sq[t][si].ld_before) continue;
+          if (lq[t][i].state == LD_IDLE || in_s2[t][i]) continue;
+          if (!overlap(lq[t][i].pa, lq[t][i].size, st_fl[q].pa, sq[t][si].size)) continue;
+          flag_new[t][i] = 1'b1;
+          if (lq[t][i].addr_cyc == cyc - 1) n_viol_s2++;
+          else n_viol_entry++;
+          break;
+        end
+      end
+      if (st_fl[q].s2_cyc == cyc && !st_fl[q].killed) begin
+        int t;
+        t = st_fl[q].thread;
         if (fl_v && fl_t == t && st_fl[q].seq >= fl_seq) begin
           st_fl[q].killed = 1'b1;
           continue;
         end
-        if (st_fl[q].kind == LW_SRSP_DONE) begin
-          for (int i = 0; i < lq[t].size(); i++) begin
-            if (lq[t][i].num < sq[t][si].ld_before) continue;
-            if (lq[t][i].state == LD_IDLE && !in_s2[t][i]) continue;
-            if (!overlap(eff_pa[t][i], lq[t][i].size, st_fl[q].pa, sq[t][si].size)) continue;
-            flag_new[t][i] = 1'b1;
-            if (in_s2[t][i]) n_viol_s2++;
-            else n_viol_entry++;
-            break;
-          end
-        end
+        if (st_fl[q].kind == LW_SRSP_DONE) st_fl[q].chk_cyc = cyc + 1;
       end
     end
 
@@ -1530,8 +1538,9 @@ module lsq_bench #(
         int i;
         int kind;
         i = find_ld(s2[p].thread, s2[p].seq);
-        lq[s2[p].thread][i].state = LD_ISSUED;
-        lq[s2[p].thread][i].pa    = s2[p].pa;
+        lq[s2[p].thread][i].state    = LD_ISSUED;
+        lq[s2[p].thread][i].pa       = s2[p].pa;
+        lq[s2[p].thread][i].addr_cyc = cyc;
         if (exp_rep[p] || exp_part[p]) kind = LW_RSP_REPLAY;
         else begin
           int r;
@@ -1694,6 +1703,7 @@ module lsq_bench #(
           ld.state     = LD_IDLE;
           ld.pa        = '0;
           ld.flag      = 1'b0;
+          ld.addr_cyc  = -1;
           ld.reported  = 1'b0;
           ld.busy      = 1'b0;
           ld.exc       = 1'b0;
