@@ -17,8 +17,8 @@ module lw_lq #(
     input  wire [               1:0] disp_ld_signed,
     input  wire [2*(LQ_IDX_W+1)-1:0] ld_pos,
     input  wire [2*(SQ_IDX_W+1)-1:0] ld_sq_snap,
-    output reg  [               1:0] lq_one_free,
-    output reg  [               1:0] lq_two_free,
+    output wire [               1:0] lq_one_free,
+    output wire [               1:0] lq_two_free,
     output wire [2*(LQ_IDX_W+1)-1:0] lq_tail,
     output wire [2*(LQ_IDX_W+1)-1:0] lq_head,
 
@@ -172,6 +172,12 @@ module lw_lq #(
   reg [   LQ_IDX_W:0] free_count  [        0:1];
   reg [   LQ_IDX_W:0] count_next  [        0:1];
 
+  // ROOM FLAGS
+  assign lq_one_free[0] = count_q[0] < LQ_ENTRIES[LQ_IDX_W:0];
+  assign lq_one_free[1] = count_q[1] < LQ_ENTRIES[LQ_IDX_W:0];
+  assign lq_two_free[0] = count_q[0] + 1'b1 < LQ_ENTRIES[LQ_IDX_W:0];
+  assign lq_two_free[1] = count_q[1] + 1'b1 < LQ_ENTRIES[LQ_IDX_W:0];
+
   assign lq_tail = {tail_q[1], tail_q[0]};
   assign lq_head = {head_q[1], head_q[0]};
   assign lq_occ  = {count_q[1], count_q[0]};
@@ -233,19 +239,32 @@ module lw_lq #(
 
   // FLUSH SQUASH
   // A load committed in the flush cycle is kept, so the commit wins over a flush that
-  // names it.
+  // names it. Entries are counted before the commit is known, and the kept commits are
+  // taken off the count, so the count does not wait for the commit check.
+  reg [ENTRIES-1:0] flush_hit;
   reg [ENTRIES-1:0] squash;
+  reg [ LQ_IDX_W:0] flush_count;
+  reg [ LQ_IDX_W:0] kept_count;
   reg [ LQ_IDX_W:0] squash_count[0:1];
 
   always @* begin
+    flush_count = {(LQ_IDX_W + 1) {1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      flush_hit[e] = flush_valid && ent_valid[e] && (e >= LQ_ENTRIES) == flush_thread &&
+          rob_ge(ent_rob[e], flush_rob);
+      squash[e] = flush_hit[e] && ~(cmt_take[0] && cmt_ent[0] == e[LQ_IDX_W:0]) &&
+          ~(cmt_take[1] && cmt_ent[1] == e[LQ_IDX_W:0]);
+      if (flush_hit[e]) flush_count = flush_count + 1'b1;
+    end
+    kept_count = {(LQ_IDX_W + 1) {1'b0}};
+    for (p = 0; p < 2; p = p + 1) begin
+      if (cmt_take[p] && flush_valid && cmt_ld_thread[p] == flush_thread &&
+          rob_ge(ent_rob[cmt_ent[p]], flush_rob))
+        kept_count = kept_count + 1'b1;
+    end
     squash_count[0] = {(LQ_IDX_W + 1) {1'b0}};
     squash_count[1] = {(LQ_IDX_W + 1) {1'b0}};
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      squash[e] = flush_valid && ent_valid[e] && (e >= LQ_ENTRIES) == flush_thread &&
-          rob_ge(ent_rob[e], flush_rob) && ~(cmt_take[0] && cmt_ent[0] == e[LQ_IDX_W:0]) &&
-          ~(cmt_take[1] && cmt_ent[1] == e[LQ_IDX_W:0]);
-      if (squash[e]) squash_count[flush_thread] = squash_count[flush_thread] + 1'b1;
-    end
+    squash_count[flush_thread] = flush_count - kept_count;
   end
 
   // ORDER VIOLATION PICK
@@ -312,8 +331,6 @@ module lw_lq #(
         tail_q[t]  <= {LQ_PTR_W{1'b0}};
         count_q[t] <= {(LQ_IDX_W + 1) {1'b0}};
       end
-      lq_one_free <= 2'b11;
-      lq_two_free <= (LQ_ENTRIES >= 2) ? 2'b11 : 2'b00;
       last_thread <= 1'b0;
     end else begin
       // outcomes from the pipes and the late port
@@ -380,8 +397,6 @@ module lw_lq #(
         head_q[t]      <= ptr_add(head_q[t], free_count[t]);
         tail_q[t]      <= ptr_sub(ptr_add(tail_q[t], alloc_count[t]), squash_count[t]);
         count_q[t]     <= count_next[t];
-        lq_one_free[t] <= count_next[t] < LQ_ENTRIES[LQ_IDX_W:0];
-        lq_two_free[t] <= count_next[t] + 1'b1 < LQ_ENTRIES[LQ_IDX_W:0];
       end
     end
   end
