@@ -1,6 +1,7 @@
 # gatesyn script for make synth.
 # Words: output folder, constraints, source list, threads, then the Liberty files with
-# the macro's last.
+# the macro's last. SYNTH_PARAMS in the environment sets top-level parameters
+# (NAME=VALUE, parted by spaces) for a reduced build.
 
 lassign $argv out_dir sdc_file list_file threads
 set libs [lrange $argv 4 end]
@@ -36,6 +37,11 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set read_args [list -top lw_top -arrays registers]
 foreach dir $includes {
   lappend read_args -include $dir
+}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach param $::env(SYNTH_PARAMS) {
+    lappend read_args -parameter $param
+  }
 }
 read_rtl {*}$read_args {*}$sources
 

@@ -45,7 +45,8 @@ sim:
 # laypnr's record ends in fail (exit 1) on negative slack, which the summary reports, so
 # only an exit of 2 or more (no verdict) stops the target.
 LAYPNR        ?= laypnr
-SYNTH_DIR     := $(BUILD)/synth
+SYNTH_DIR     ?= $(BUILD)/synth
+SYNTH_PARAMS  ?=
 SYNTH_SDC     := syn/lw_top.sdc
 SYNTH_THREADS ?= 4
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -63,7 +64,7 @@ SYNTH_LIBS_BC := $(call asap7_libs,FF)
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	rm -f $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/*.json $(SYNTH_DIR)/lw_top.v $(SYNTH_DIR)/summary.txt
-	$(GATESYN) --run-record $(SYNTH_DIR)/record.json tools/synth.tcl $(SYNTH_DIR) $(SYNTH_SDC) $(RTL_F) \
+	SYNTH_PARAMS="$(SYNTH_PARAMS)" $(GATESYN) --run-record $(SYNTH_DIR)/record.json tools/synth.tcl $(SYNTH_DIR) $(SYNTH_SDC) $(RTL_F) \
 	  $(SYNTH_THREADS) $(SYNTH_LIBS_WC) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@grep -q '"exit_code": *0' $(SYNTH_DIR)/record.json || { echo "error: synthesis record does not say pass" >&2; exit 1; }
 	for corner in WC BC; do \
