@@ -88,6 +88,10 @@ def corner_slacks(folder, corner):
     wns = one_number(folder, f"{corner}.wns.rpt", r"worst slack max (-?[0-9.]+)")
     tns = one_number(folder, f"{corner}.tns.rpt", r"tns max (-?[0-9.]+)")
     path, lines = read(folder, f"{corner}.hold.rpt")
+    return (wns, tns) + hold_slacks(path, lines)
+
+
+def hold_slacks(path, lines):
     hold = None
     hold_tns = None
     for line in lines:
@@ -105,7 +109,7 @@ def corner_slacks(folder, corner):
         raise ReportError(f"{path}: cannot parse '{text}'")
     if hold is None or hold_tns is None:
         raise ReportError(f"{path}: no hold slack or hold TNS line")
-    return wns, tns, hold, hold_tns
+    return hold, hold_tns
 
 
 def unit_of(point):
@@ -144,8 +148,12 @@ def main():
     try:
         results = synth_results(folder)
         by_unit, flops, macros = census(folder)
-        corners = {corner: corner_slacks(folder, corner) for corner in CORNERS}
+        corners = {}
+        for corner in CORNERS:
+            corners[corner] = corner_slacks(folder, corner)
+            corners[f"{corner} (no reset)"] = corner_slacks(folder, f"{corner}.noreset")
         paths = worst_paths(folder, "WC")
+        paths_noreset = worst_paths(folder, "WC.noreset")
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
         return 1
@@ -159,16 +167,20 @@ def main():
               file=sys.stderr)
         return 1
 
-    print("Timing (ps, ideal clocks, pin loads only)")
-    print(f"  {'corner':<8}{'WNS':>10}{'TNS':>14}{'hold WNS':>10}{'hold TNS':>12}")
+    print("Timing (ps, ideal clocks, pin loads only; no reset: without paths from the reset synchronizer)")
+    print(f"  {'corner':<16}{'WNS':>10}{'TNS':>14}{'hold WNS':>10}{'hold TNS':>12}")
     for corner, (wns, tns, hold, hold_tns) in corners.items():
-        print(f"  {corner:<8}{wns:>10.1f}{tns:>14.1f}{hold:>10.1f}{hold_tns:>12.1f}")
-    print(f"  synthesis estimate at WC with wires: worst slack {float(results['worst slack']):.1f}")
-    print()
-    print(f"Worst {len(paths)} setup paths at WC")
-    print(f"  {'slack':>9}  {'start unit':<12}{'end unit':<12}start -> end")
-    for slack, start, end in paths:
-        print(f"  {slack:>9.1f}  {unit_of(start):<12}{unit_of(end):<12}{start.split()[0]} -> {end.split()[0]}")
+        print(f"  {corner:<16}{wns:>10.1f}{tns:>14.1f}{hold:>10.1f}{hold_tns:>12.1f}")
+    if results["worst slack"] == "none":
+        print("  synthesis estimate at WC with wires: no timed path")
+    else:
+        print(f"  synthesis estimate at WC with wires: worst slack {float(results['worst slack']):.1f}")
+    for title, rows in (("", paths), (" without paths from the reset synchronizer", paths_noreset)):
+        print()
+        print(f"Worst {len(rows)} setup paths at WC{title}")
+        print(f"  {'slack':>9}  {'start unit':<12}{'end unit':<12}start -> end")
+        for slack, start, end in rows:
+            print(f"  {slack:>9.1f}  {unit_of(start):<12}{unit_of(end):<12}{start.split()[0]} -> {end.split()[0]}")
     print()
     print("Cells by unit")
     for unit, count in sorted(by_unit.items(), key=lambda item: -item[1]):

@@ -22,3 +22,14 @@ report_tns -min -digits 1 >> $out_dir/$corner.hold.rpt
 report_checks -path_delay max -group_path_count 10 -format end -digits 1 > $out_dir/$corner.setup_ends.rpt
 report_checks -path_delay max -group_path_count 10 -fields {fanout} -digits 1 > $out_dir/$corner.setup_paths.rpt
 report_checks -path_delay min -group_path_count 10 -format end -digits 1 > $out_dir/$corner.hold_ends.rpt
+
+# The synchronized reset drives every flop through one net that has no buffers until
+# layout, so its paths are timed with the load of some 59,000 pins. The same reports are
+# written again without paths from the synchronizer, to show the paths that layout
+# cannot mend by buffering that net.
+set_false_path -from [get_cells u_rst_sync*]
+report_worst_slack -max -digits 1 > $out_dir/$corner.noreset.wns.rpt
+report_tns -max -digits 1 > $out_dir/$corner.noreset.tns.rpt
+report_worst_slack -min -digits 1 > $out_dir/$corner.noreset.hold.rpt
+report_tns -min -digits 1 >> $out_dir/$corner.noreset.hold.rpt
+report_checks -path_delay max -group_path_count 10 -fields {fanout} -digits 1 > $out_dir/$corner.noreset.setup_paths.rpt
