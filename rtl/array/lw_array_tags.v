@@ -92,30 +92,46 @@ module lw_array_tags #(
   assign lk_set = mnt_req[LW_MNT_PROBE] ? mnt_set[0+:SET_W] : mnt_set[SET_W+:SET_W];
   assign lk_tag = mnt_req[LW_MNT_PROBE] ? mnt_tag[0+:TAG_W] : mnt_tag[TAG_W+:TAG_W];
 
-  // The lookup sees this cycle's writes, so a victim taken now reads as a miss.
+  // The lookup sees this cycle's writes, so a victim taken now reads as a miss. The
+  // install comes late in the cycle, so each way is compared with and without it and
+  // the install picks the answer at the end.
+  reg [2*LW_WAYS-1:0] lk_base;
+  reg [  LW_WAYS-1:0] lk_stw;
+  reg [  LW_WAYS-1:0] lk_inst_here;
+  reg [  LW_WAYS-1:0] lk_hit_kept;
+  reg [  LW_WAYS-1:0] lk_hit_inst;
+  reg [   LW_ST_W-1:0] lk_stw_state[0:LW_WAYS-1];
+
   always @(*) begin
-    lk_state     = state_q[lk_set];
-    lk_hit_vec   = {LW_WAYS{1'b0}};
+    lk_base = state_q[lk_set];
+    if (inv_valid && inv_set == lk_set) begin
+      lk_base[2*inv_way+:2] = LW_ST_I;
+    end
+    for (w = 0; w < LW_WAYS; w = w + 1) begin
+      lk_stw[w]       = 1'b0;
+      lk_stw_state[w] = LW_ST_I;
+      for (p = 0; p < 2; p = p + 1) begin
+        if (stw_valid[p] && stw_set[p*SET_W+:SET_W] == lk_set &&
+            stw_way[3*p+:3] == w[LW_WAY_W-1:0]) begin
+          lk_stw[w]       = 1'b1;
+          lk_stw_state[w] = stw_state[2*p+:2];
+        end
+      end
+      lk_inst_here[w] = inst_valid && inst_set == lk_set && inst_way == w[LW_WAY_W-1:0];
+      lk_hit_kept[w]  = (lk_stw[w] ? lk_stw_state[w] != LW_ST_I : lk_base[2*w+:2] != LW_ST_I) &&
+                        (tag_q[lk_set*LW_WAYS+w] == lk_tag);
+      lk_hit_inst[w]  = (lk_stw[w] ? lk_stw_state[w] != LW_ST_I : inst_state != LW_ST_I) &&
+                        (inst_tag == lk_tag);
+    end
+  end
+
+  always @(*) begin
     lk_hit       = 1'b0;
     lk_way       = {LW_WAY_W{1'b0}};
     lk_way_state = LW_ST_I;
-    if (inv_valid && inv_set == lk_set) begin
-      lk_state[2*inv_way+:2] = LW_ST_I;
-    end
-    if (inst_valid && inst_set == lk_set) begin
-      lk_state[2*inst_way+:2] = inst_state;
-    end
-    for (p = 0; p < 2; p = p + 1) begin
-      if (stw_valid[p] && stw_set[p*SET_W+:SET_W] == lk_set) begin
-        lk_state[2*stw_way[3*p+:3]+:2] = stw_state[2*p+:2];
-      end
-    end
     for (w = 0; w < LW_WAYS; w = w + 1) begin
-      if (inst_valid && inst_set == lk_set && inst_way == w[LW_WAY_W-1:0]) begin
-        lk_hit_vec[w] = (lk_state[2*w+:2] != LW_ST_I) && (inst_tag == lk_tag);
-      end else begin
-        lk_hit_vec[w] = (lk_state[2*w+:2] != LW_ST_I) && (tag_q[lk_set*LW_WAYS+w] == lk_tag);
-      end
+      lk_hit_vec[w] = lk_inst_here[w] ? lk_hit_inst[w] : lk_hit_kept[w];
+      lk_state[2*w+:2] = lk_stw[w] ? lk_stw_state[w] : lk_inst_here[w] ? inst_state : lk_base[2*w+:2];
     end
     for (w = LW_WAYS - 1; w >= 0; w = w - 1) begin
       if (lk_hit_vec[w]) begin
