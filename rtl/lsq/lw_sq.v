@@ -17,7 +17,7 @@ module lw_sq #(
     input  wire [               1:0] disp_st_size,
     input  wire [      SQ_IDX_W-1:0] st_idx,
     input  wire [        LQ_IDX_W:0] st_lq_snap,
-    output reg  [               1:0] sq_free,
+    output wire [               1:0] sq_free,
     output wire [2*(SQ_IDX_W+1)-1:0] sq_tail,
     output wire [2*(SQ_IDX_W+1)-1:0] sq_head,
 
@@ -164,6 +164,7 @@ module lw_sq #(
   reg                 cmt_valid;
   reg [ LW_SOP_W-1:0] cmt_op;
   reg                 cmt_committed;
+  reg [    ROB_W-1:0] cmt_rob;
   reg                 head0_valid;
   reg                 head0_committed;
   reg                 head1_valid;
@@ -189,6 +190,7 @@ module lw_sq #(
     cmt_valid       = 1'b0;
     cmt_op          = {LW_SOP_W{1'b0}};
     cmt_committed   = 1'b0;
+    cmt_rob         = {ROB_W{1'b0}};
     head0_valid     = 1'b0;
     head0_committed = 1'b0;
     head1_valid     = 1'b0;
@@ -208,6 +210,7 @@ module lw_sq #(
         cmt_valid     = ent_valid[r];
         cmt_op        = ent_op[r];
         cmt_committed = ent_committed[r];
+        cmt_rob       = ent_rob[r];
       end
       if (head_ent0 == r[SQ_IDX_W:0]) begin
         head0_valid     = ent_valid[r];
@@ -266,19 +269,29 @@ module lw_sq #(
   assign csb_cmt_size   = csb_size;
   assign csb_cmt_data   = csb_data;
 
+  // ROOM FLAGS
+  assign sq_free[0] = count_q[0] < SQ_ENTRIES[SQ_IDX_W:0];
+  assign sq_free[1] = count_q[1] < SQ_ENTRIES[SQ_IDX_W:0];
+
   // FLUSH SQUASH
   // An entry committed in the flush cycle is kept, so the commit wins over a flush that
-  // names it.
+  // names it. Entries are counted before the commit is known, and a kept commit is taken
+  // off the count, so the count does not wait for the commit check.
+  reg [ENTRIES-1:0] flush_hit;
   reg [ENTRIES-1:0] squash;
+  reg [ SQ_IDX_W:0] flush_count;
   reg [ SQ_IDX_W:0] squash_count;
 
   always @* begin
-    squash_count = {(SQ_IDX_W + 1) {1'b0}};
+    flush_count = {(SQ_IDX_W + 1) {1'b0}};
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      squash[e] = flush_valid && ent_valid[e] && ~ent_committed[e] && (e >= SQ_ENTRIES) == flush_thread &&
-                  rob_ge(ent_rob[e], flush_rob) && ~(cmt_take && cmt_ent == e[SQ_IDX_W:0]);
-      if (squash[e]) squash_count = squash_count + 1'b1;
+      flush_hit[e] = flush_valid && ent_valid[e] && ~ent_committed[e] && (e >= SQ_ENTRIES) == flush_thread &&
+                     rob_ge(ent_rob[e], flush_rob);
+      squash[e] = flush_hit[e] && ~(cmt_take && cmt_ent == e[SQ_IDX_W:0]);
+      if (flush_hit[e]) flush_count = flush_count + 1'b1;
     end
+    squash_count = flush_count - {{SQ_IDX_W{1'b0}}, cmt_take && flush_valid &&
+                                  cmt_st_thread == flush_thread && rob_ge(cmt_rob, flush_rob)};
   end
 
   // COUNTS
@@ -308,7 +321,6 @@ module lw_sq #(
         tail_q[t]  <= {SQ_PTR_W{1'b0}};
         count_q[t] <= {(SQ_IDX_W + 1) {1'b0}};
       end
-      sq_free         <= 2'b11;
       last_thread     <= 1'b0;
       csb_hold        <= 1'b0;
       csb_hold_thread <= 1'b0;
@@ -354,7 +366,6 @@ module lw_sq #(
         if (st_alloc && disp_st_thread == t[0]) tail_q[t] <= ptr_inc(tail_q[t]);
         else tail_q[t] <= ptr_sub(tail_q[t], squash_of[t]);
         count_q[t] <= count_next[t];
-        sq_free[t] <= count_next[t] < SQ_ENTRIES[SQ_IDX_W:0];
       end
     end
   end
