@@ -57,9 +57,8 @@ module lw_array_tags #(
   reg                     lk_hit;
   reg     [ LW_WAY_W-1:0] lk_way;
   reg     [  LW_ST_W-1:0] lk_way_state;
-  reg                     rsp_hit_q;
-  reg     [ LW_WAY_W-1:0] rsp_way_q;
-  reg     [  LW_ST_W-1:0] rsp_state_q;
+  reg     [  LW_WAYS-1:0] rsp_vec_q;
+  reg     [2*LW_WAYS-1:0] rsp_row_q;
 
   integer                 p;
   integer                 w;
@@ -126,18 +125,23 @@ module lw_array_tags #(
   end
 
   always @(*) begin
-    lk_hit       = 1'b0;
-    lk_way       = {LW_WAY_W{1'b0}};
-    lk_way_state = LW_ST_I;
     for (w = 0; w < LW_WAYS; w = w + 1) begin
       lk_hit_vec[w] = lk_inst_here[w] ? lk_hit_inst[w] : lk_hit_kept[w];
       lk_state[2*w+:2] = lk_stw[w] ? lk_stw_state[w] : lk_inst_here[w] ? inst_state : lk_base[2*w+:2];
     end
+  end
+
+  // The hit vector and the state row are registered, and the way is picked from them in
+  // the response cycle, so the pick is off the lookup path.
+  always @(*) begin
+    lk_hit       = 1'b0;
+    lk_way       = {LW_WAY_W{1'b0}};
+    lk_way_state = LW_ST_I;
     for (w = LW_WAYS - 1; w >= 0; w = w - 1) begin
-      if (lk_hit_vec[w]) begin
+      if (rsp_vec_q[w]) begin
         lk_hit       = 1'b1;
         lk_way       = w[LW_WAY_W-1:0];
-        lk_way_state = lk_state[2*w+:2];
+        lk_way_state = rsp_row_q[2*w+:2];
       end
     end
   end
@@ -152,15 +156,14 @@ module lw_array_tags #(
 
   always @(posedge clk) begin
     if (|mnt_req) begin
-      rsp_hit_q   <= lk_hit;
-      rsp_way_q   <= lk_way;
-      rsp_state_q <= lk_way_state;
+      rsp_vec_q <= lk_hit_vec;
+      rsp_row_q <= lk_state;
     end
   end
 
-  assign mnt_rsp_hit   = {2{rsp_hit_q}};
-  assign mnt_rsp_way   = {2{rsp_way_q}};
-  assign mnt_rsp_state = {2{rsp_state_q}};
+  assign mnt_rsp_hit   = {2{lk_hit}};
+  assign mnt_rsp_way   = {2{lk_way}};
+  assign mnt_rsp_state = {2{lk_way_state}};
 
   // STATE WRITES
   always @(posedge clk or negedge rst_n) begin
