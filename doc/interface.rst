@@ -327,8 +327,9 @@ ptw_rsp_perm       in  8             PTE bits D A G U X W R V
 ptw_rsp_fault      in  2             0 none, 1 page fault, 2 access fault
 ================== === ============= =====================================================
 
-The context is static while the thread has memory operations in flight. In Bare mode
-and in M-mode the physical address is the virtual address, and an address with bits
+The context is static while the thread has memory operations in flight. The block
+registers it, so a change applies to operations issued from the next cycle on. In Bare
+mode and in M-mode the physical address is the virtual address, and an address with bits
 set above ``PA_W`` takes an access fault. In Sv39 a load that misses the DTLB replays
 with tlb_miss and a walk request is sent, at most one per thread at a time. The
 walker answers every request once. Permissions follow the privileged architecture:

@@ -102,6 +102,31 @@ module lw_dtlb #(
   reg  [            IDX_W-1:0] free_idx;
   reg  [            IDX_W-1:0] rr_ptr;
 
+  // CONTEXT REGISTER
+  // The context is static while a thread has memory operations in flight, so it is taken
+  // a cycle late. That keeps the core's context ports off the S1 compare and S2 checks.
+  reg  [                  7:0] satp_mode_q;
+  reg  [         2*ASID_W-1:0] asid_q;
+  reg  [                  3:0] priv_q;
+  reg  [                  1:0] sum_q;
+  reg  [                  1:0] mxr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      satp_mode_q <= 8'd0;
+      asid_q      <= {2 * ASID_W{1'b0}};
+      priv_q      <= 4'd0;
+      sum_q       <= 2'd0;
+      mxr_q       <= 2'd0;
+    end else begin
+      satp_mode_q <= ctx_satp_mode;
+      asid_q      <= ctx_asid;
+      priv_q      <= ctx_priv;
+      sum_q       <= ctx_sum;
+      mxr_q       <= ctx_mxr;
+    end
+  end
+
   // S1 CAM
   reg  [PORTS*TLB_ENTRIES-1:0] match_s1;
 
@@ -115,7 +140,7 @@ module lw_dtlb #(
     for (p = 0; p < PORTS; p = p + 1) begin
       thread = lk_thread_s1[p];
       vpn    = lk_va_s1[64*p+12+:VPN_W];
-      asid   = ctx_asid[thread*ASID_W+:ASID_W];
+      asid   = asid_q[thread*ASID_W+:ASID_W];
       for (e = 0; e < TLB_ENTRIES; e = e + 1) begin
         match_s1[p*TLB_ENTRIES+e] = ent_valid[e] && (ent_thread[e] == thread) &&
                                     (ent_global[e] || ent_asid[e] == asid) &&
@@ -200,11 +225,11 @@ module lw_dtlb #(
           .level_s2       (sel_level_s2[gp*2+:2]),
           .perm_s2        (sel_perm_s2[gp*8+:8]),
           .ppn_over_s2    (sel_over_s2[gp]),
-          .ctx_satp_mode  (ctx_satp_mode),
-          .ctx_asid       (ctx_asid),
-          .ctx_priv       (ctx_priv),
-          .ctx_sum        (ctx_sum),
-          .ctx_mxr        (ctx_mxr),
+          .ctx_satp_mode  (satp_mode_q),
+          .ctx_asid       (asid_q),
+          .ctx_priv       (priv_q),
+          .ctx_sum        (sum_q),
+          .ctx_mxr        (mxr_q),
           .fault_valid    (fault_valid),
           .fault_asid     (fault_asid),
           .fault_vpn      (fault_vpn),
@@ -228,7 +253,7 @@ module lw_dtlb #(
   ) u_walk (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ctx_asid         (ctx_asid),
+      .ctx_asid         (asid_q),
       .miss_s2          (miss_s2),
       .thread_s2        (thread_s2),
       .va_s2            (va_s2),
