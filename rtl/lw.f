@@ -46,5 +46,11 @@ rtl/coh/lw_coh_probe.v
 // COMMITTED STORE BUFFER
 rtl/csb/lw_csb.v
 
+// ATOMICS
+rtl/amo/lw_amo.v
+rtl/amo/lw_amo_alu.v
+rtl/amo/lw_amo_port.v
+rtl/amo/lw_amo_resv.v
+
 // CONFIGURATION AND COUNTERS
 rtl/csr/lw_csr.v

@@ -152,7 +152,9 @@ localparam LW_CNT_RPL_FWD      = 4'd8;
 localparam LW_CNT_RPL_BUSY     = 4'd9;
 localparam LW_CNT_MISSES       = 4'd10;
 localparam LW_CNT_DISP_STALL   = 4'd11;
-localparam LW_CNT_NUM          = 12;
+localparam LW_CNT_ATOMICS      = 4'd12;    // atomics answered on the late port
+localparam LW_CNT_SC_FAIL      = 4'd13;    // SC answered 1
+localparam LW_CNT_NUM          = 14;
 
 // STATUS BITS
 localparam LW_STAT_PROTOCOL    = 0;  // unexpected L2 message
@@ -176,14 +178,26 @@ localparam LW_BG_REFILL    = 0;
 localparam LW_BG_DRAIN     = 1;
 localparam LW_BG_WBB       = 2;
 localparam LW_BG_PROBE     = 3;
+localparam LW_BG_ATOMIC    = 4;  // granted ahead of every other requester
 localparam LW_BG_CLIENTS   = 4;
 
 // MAINTENANCE PORT CLIENTS
 localparam LW_MNT_PROBE    = 0;
 localparam LW_MNT_DRAIN    = 1;
+localparam LW_MNT_ATOMIC   = 2;
+localparam LW_MNT_CLIENTS  = 3;
 
 // ORDERING NOTIFICATION SOURCES
 localparam LW_NTF_EVICT    = 0;
 localparam LW_NTF_PROBE    = 1;
 localparam LW_NTF_DRAIN    = 2;
+localparam LW_NTF_ATOMIC   = 3;
 localparam LW_NTF_SOURCES  = 3;
+
+// DRAIN PINS SEEN BY THE ATOMICS UNIT
+localparam LW_DRAIN_PINS   = 1;
+
+// ATOMICS
+localparam LW_AMO_HOLD     = 64;   // cycles an LR holds its line against probes
+localparam LW_AMO_LOCK_MAX = 64;   // cycles from lock to unlock
+localparam LW_PRB_WAIT_MAX = 128;  // one hold and one lock
