@@ -4,6 +4,7 @@
 dv/models/fakeram_256x64.v
 
 // CHECKERS
+dv/checkers/lw_amo_checker.sv
 dv/checkers/lw_array_checker.sv
 dv/checkers/lw_coh_checker.sv
 dv/checkers/lw_csb_checker.sv

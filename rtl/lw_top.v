@@ -180,6 +180,10 @@ module lw_top #(
     output wire                    status_error
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
+  `include "lw_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   // RESET
   wire                             rst_sync_n;
 
@@ -193,6 +197,7 @@ module lw_top #(
 
   // TRANSLATION
   wire [2:0]                       tlb_req_s1;
+  wire                             tlb_st_load_s1;
   wire [2:0]                       tlb_thread_s1;
   wire [191:0]                     tlb_va_s1;
   wire [2:0]                       tlb_hit_s2;
@@ -261,39 +266,39 @@ module lw_top #(
   wire                             csb_cmt_ready;
   wire [1:0]                       csb_thread_busy;
 
-  // ORDERING NOTIFICATIONS (evict, probe, drain)
-  wire [2:0]                       ntf_valid;
-  wire [3*LINE_W-1:0]              ntf_line;
-  wire [5:0]                       ntf_thread_mask;
+  // ORDERING NOTIFICATIONS (evict, probe, drain, atomic)
+  wire [3:0]                       ntf_valid;
+  wire [4*LINE_W-1:0]              ntf_line;
+  wire [7:0]                       ntf_thread_mask;
 
-  // MAINTENANCE LOOKUP (probe, drain)
-  wire [1:0]                       mnt_req;
-  wire [2*SET_W-1:0]               mnt_set;
-  wire [2*TAG_W-1:0]               mnt_tag;
-  wire [1:0]                       arr_mnt_gnt;
-  wire [1:0]                       arr_mnt_rsp_valid;
-  wire [1:0]                       arr_mnt_rsp_hit;
-  wire [5:0]                       arr_mnt_rsp_way;
-  wire [3:0]                       arr_mnt_rsp_state;
+  // MAINTENANCE LOOKUP (probe, drain, atomic)
+  wire [2:0]                       mnt_req;
+  wire [3*SET_W-1:0]               mnt_set;
+  wire [3*TAG_W-1:0]               mnt_tag;
+  wire [2:0]                       arr_mnt_gnt;
+  wire [2:0]                       arr_mnt_rsp_valid;
+  wire [2:0]                       arr_mnt_rsp_hit;
+  wire [8:0]                       arr_mnt_rsp_way;
+  wire [5:0]                       arr_mnt_rsp_state;
 
-  // STATE WRITES (probe, drain)
-  wire [1:0]                       stw_valid;
-  wire [2*SET_W-1:0]               stw_set;
-  wire [5:0]                       stw_way;
-  wire [3:0]                       stw_state;
+  // STATE WRITES (probe, drain, atomic)
+  wire [2:0]                       stw_valid;
+  wire [3*SET_W-1:0]               stw_set;
+  wire [8:0]                       stw_way;
+  wire [5:0]                       stw_state;
 
-  // BACKGROUND BANK TRAFFIC (refill, drain, write-back, probe)
-  wire [3:0]                       bg_req;
-  wire [3:0]                       bg_write;
-  wire [3:0]                       bg_thread;
-  wire [31:0]                      bg_mask;
-  wire [4*SET_W-1:0]               bg_set;
-  wire [11:0]                      bg_way;
-  wire [2047:0]                    bg_wdata;
-  wire [31:0]                      arr_bg_gnt;
+  // BACKGROUND BANK TRAFFIC (refill, drain, write-back, probe, atomic)
+  wire [4:0]                       bg_req;
+  wire [4:0]                       bg_write;
+  wire [4:0]                       bg_thread;
+  wire [39:0]                      bg_mask;
+  wire [5*SET_W-1:0]               bg_set;
+  wire [14:0]                      bg_way;
+  wire [2559:0]                    bg_wdata;
+  wire [39:0]                      arr_bg_gnt;
   // The refill client only writes, so its read lane is left unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2047:0]                    arr_bg_rdata;
+  wire [2559:0]                    arr_bg_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // INSTALL
@@ -344,6 +349,65 @@ module lw_top #(
   wire [CSB_IDX_W-1:0]             csb_sm_done_idx;
   wire [LINE_W-1:0]                csb_line_chk_line;
   wire                             mshr_line_chk_busy;
+  wire                             port_sm_req_valid;
+  wire                             port_sm_req_thread;
+  wire [CSB_IDX_W:0]               port_sm_req_idx;
+  wire [LINE_W-1:0]                port_sm_req_line;
+  wire                             port_sm_req_upgrade;
+  wire [2:0]                       port_sm_req_way;
+  wire                             port_csb_sm_req_ready;
+  wire                             mshr_sm_fill_valid_all;
+  wire [CSB_IDX_W:0]               mshr_sm_fill_idx_all;
+  wire [2:0]                       mshr_sm_fill_way_all;
+  wire                             port_sm_done_valid;
+  wire [CSB_IDX_W:0]               port_sm_done_idx;
+
+  // LATE ANSWERS OF THE MSHR FILE
+  wire                             mshr_late_valid;
+  wire                             mshr_late_kind;
+  wire                             mshr_late_thread;
+  wire [ROB_W-1:0]                 mshr_late_rob;
+  wire [LQ_IDX_W-1:0]              mshr_late_lq_idx;
+  wire [SQ_IDX_W-1:0]              mshr_late_sq_idx;
+  wire [63:0]                      mshr_late_data;
+
+  // ATOMICS
+  wire                             lsq_amo_valid;
+  wire                             lsq_amo_thread;
+  wire [SQ_IDX_W-1:0]              lsq_amo_sq_idx;
+  wire [ROB_W-1:0]                 lsq_amo_rob;
+  wire [2:0]                       lsq_amo_op;
+  wire [1:0]                       lsq_amo_size;
+  wire [PA_W-1:0]                  lsq_amo_pa;
+  wire [63:0]                      lsq_amo_data;
+  wire                             amo_lock_valid;
+  wire [SET_W-1:0]                 amo_lock_set;
+  wire [2:0]                       amo_lock_way;
+  wire                             amo_keep_valid;
+  wire [SET_W-1:0]                 amo_keep_set;
+  wire [2:0]                       amo_keep_way;
+  wire [1:0]                       amo_hold_valid;
+  wire [2*LINE_W-1:0]              amo_hold_line;
+  wire                             coh_prb_busy_valid;
+  wire [LINE_W-1:0]                coh_prb_busy_line;
+  wire                             amo_sm_req_valid;
+  wire                             amo_sm_req_thread;
+  wire [LINE_W-1:0]                amo_sm_req_line;
+  wire                             amo_sm_req_upgrade;
+  wire [2:0]                       amo_sm_req_way;
+  wire                             port_amo_sm_req_ready;
+  wire                             port_amo_sm_fill_valid;
+  wire [2:0]                       port_amo_sm_fill_way;
+  wire                             amo_sm_done_valid;
+  wire                             port_amo_sm_done_ready;
+  wire                             amo_late_req;
+  wire                             amo_late_valid;
+  wire                             amo_late_thread;
+  wire [ROB_W-1:0]                 amo_late_rob;
+  wire [SQ_IDX_W-1:0]              amo_late_sq_idx;
+  wire [63:0]                      amo_late_data;
+  wire [1:0]                       amo_ev_atomic;
+  wire [1:0]                       amo_ev_sc_fail;
 
   // ACQUIRE, GRANT AND GRANTACK BETWEEN MSHRS AND THE AGENT
   wire                             mshr_acq_valid;
@@ -479,7 +543,9 @@ module lw_top #(
       .late_kind            (late_kind),
       .late_thread          (late_thread),
       .late_lq_idx          (late_lq_idx),
+      .late_sq_idx          (late_sq_idx),
       .st_tlb_req_s1        (tlb_req_s1[2]),
+      .st_tlb_load_s1       (tlb_st_load_s1),
       .st_tlb_thread_s1     (tlb_thread_s1[2]),
       .st_tlb_va_s1         (tlb_va_s1[128+:64]),
       .st_tlb_hit_s2        (tlb_hit_s2[2]),
@@ -497,6 +563,14 @@ module lw_top #(
       .ntf_valid            (ntf_valid),
       .ntf_line             (ntf_line),
       .ntf_thread_mask      (ntf_thread_mask),
+      .amo_valid            (lsq_amo_valid),
+      .amo_thread           (lsq_amo_thread),
+      .amo_sq_idx           (lsq_amo_sq_idx),
+      .amo_rob              (lsq_amo_rob),
+      .amo_op               (lsq_amo_op),
+      .amo_size             (lsq_amo_size),
+      .amo_pa               (lsq_amo_pa),
+      .amo_data             (lsq_amo_data),
       .lq_occ               (lsq_lq_occ),
       .sq_occ               (lsq_sq_occ),
       .disp_stall           (lsq_disp_stall),
@@ -580,6 +654,9 @@ module lw_top #(
       .hit_valid_s3      (evict_touch_valid[0]),
       .hit_set_s3        (evict_touch_set[0+:SET_W]),
       .hit_way_s3        (evict_touch_way[0+:3]),
+      .lock_valid        (amo_lock_valid),
+      .lock_set          (amo_lock_set),
+      .lock_way          (amo_lock_way),
       .err_core_if       (pipe_err_core_if[0])
   );
 
@@ -660,6 +737,9 @@ module lw_top #(
       .hit_valid_s3      (evict_touch_valid[1]),
       .hit_set_s3        (evict_touch_set[SET_W+:SET_W]),
       .hit_way_s3        (evict_touch_way[3+:3]),
+      .lock_valid        (amo_lock_valid),
+      .lock_set          (amo_lock_set),
+      .lock_way          (amo_lock_way),
       .err_core_if       (pipe_err_core_if[1])
   );
 
@@ -684,6 +764,7 @@ module lw_top #(
       .lk_exc_s2         (tlb_exc_s2),
       .lk_exc_cause_s2   (tlb_exc_cause_s2),
       .port1_busy        (tlb_port1_busy),
+      .st_load_s1        (tlb_st_load_s1),
       .st_drained        (lsq_st_drained),
       .sfence_valid      (sfence_valid),
       .sfence_thread     (sfence_thread),
@@ -766,7 +847,7 @@ module lw_top #(
       .WBB_ENTRIES (WBB_ENTRIES),
       .LQ_IDX_W    (LQ_IDX_W),
       .SQ_IDX_W    (SQ_IDX_W),
-      .CSB_IDX_W   (CSB_IDX_W),
+      .CSB_IDX_W   (CSB_IDX_W + 1),
       .MSHR_IDX_W  (MSHR_IDX_W),
       .ROB_W       (ROB_W),
       .PA_W        (PA_W),
@@ -788,18 +869,18 @@ module lw_top #(
       .rsp_valid_s4      (mshr_rsp_valid_s4),
       .rsp_kind_s4       (mshr_rsp_kind_s4),
       .rsp_data_s4       (mshr_rsp_data_s4),
-      .sm_req_valid      (csb_sm_req_valid),
-      .sm_req_thread     (csb_sm_req_thread),
-      .sm_req_idx        (csb_sm_req_idx),
-      .sm_req_line       (csb_sm_req_line),
-      .sm_req_upgrade    (csb_sm_req_upgrade),
-      .sm_req_way        (csb_sm_req_way),
+      .sm_req_valid      (port_sm_req_valid),
+      .sm_req_thread     (port_sm_req_thread),
+      .sm_req_idx        (port_sm_req_idx),
+      .sm_req_line       (port_sm_req_line),
+      .sm_req_upgrade    (port_sm_req_upgrade),
+      .sm_req_way        (port_sm_req_way),
       .sm_req_ready      (mshr_sm_req_ready),
-      .sm_fill_valid     (mshr_sm_fill_valid),
-      .sm_fill_idx       (mshr_sm_fill_idx),
-      .sm_fill_way       (mshr_sm_fill_way),
-      .sm_done_valid     (csb_sm_done_valid),
-      .sm_done_idx       (csb_sm_done_idx),
+      .sm_fill_valid     (mshr_sm_fill_valid_all),
+      .sm_fill_idx       (mshr_sm_fill_idx_all),
+      .sm_fill_way       (mshr_sm_fill_way_all),
+      .sm_done_valid     (port_sm_done_valid),
+      .sm_done_idx       (port_sm_done_idx),
       .line_chk_line     (csb_line_chk_line),
       .line_chk_busy     (mshr_line_chk_busy),
       .vic_req_valid     (mshr_vic_req_valid),
@@ -847,13 +928,14 @@ module lw_top #(
       .bg_way            (bg_way[0+:3]),
       .bg_wdata          (bg_wdata[0+:512]),
       .bg_gnt            (arr_bg_gnt[0+:8]),
-      .late_valid        (late_valid),
-      .late_kind         (late_kind),
-      .late_thread       (late_thread),
-      .late_rob          (late_rob),
-      .late_lq_idx       (late_lq_idx),
-      .late_sq_idx       (late_sq_idx),
-      .late_data         (late_data),
+      .late_valid        (mshr_late_valid),
+      .late_kind         (mshr_late_kind),
+      .late_thread       (mshr_late_thread),
+      .late_rob          (mshr_late_rob),
+      .late_lq_idx       (mshr_late_lq_idx),
+      .late_sq_idx       (mshr_late_sq_idx),
+      .late_data         (mshr_late_data),
+      .late_hold         (amo_late_req),
       .flush_valid       (flush_valid),
       .flush_thread      (flush_thread),
       .flush_rob         (flush_rob),
@@ -893,6 +975,9 @@ module lw_top #(
       .pin_valid         (pin_valid),
       .pin_set           (pin_set),
       .pin_way           (pin_way),
+      .lock_valid        (amo_keep_valid),
+      .lock_set          (amo_keep_set),
+      .lock_way          (amo_keep_way),
       .arr_set           (evict_arr_set),
       .arr_tag_row       (arr_vic_tag_row),
       .arr_state_row     (arr_vic_state_row),
@@ -1028,6 +1113,13 @@ module lw_top #(
       .drain_pin_valid  (pin_valid[0]),
       .drain_pin_set    (pin_set[0+:SET_W]),
       .drain_pin_way    (pin_way[0+:3]),
+      .lock_valid       (amo_lock_valid),
+      .lock_set         (amo_lock_set),
+      .lock_way         (amo_lock_way),
+      .resv_hold_valid  (amo_hold_valid),
+      .resv_hold_line   (amo_hold_line),
+      .prb_busy_valid   (coh_prb_busy_valid),
+      .prb_busy_line    (coh_prb_busy_line),
       .ntf_valid        (ntf_valid[1]),
       .ntf_line         (ntf_line[LINE_W+:LINE_W]),
       .ntf_thread_mask  (ntf_thread_mask[2+:2]),
@@ -1086,6 +1178,9 @@ module lw_top #(
       .probe_pin_valid(pin_valid[1]),
       .probe_pin_set  (pin_set[SET_W+:SET_W]),
       .probe_pin_way  (pin_way[3+:3]),
+      .lock_valid     (amo_lock_valid),
+      .lock_set       (amo_lock_set),
+      .lock_way       (amo_lock_way),
       .ntf_valid      (ntf_valid[2]),
       .ntf_line       (ntf_line[2*LINE_W+:LINE_W]),
       .ntf_thread_mask(ntf_thread_mask[4+:2]),
@@ -1095,7 +1190,7 @@ module lw_top #(
       .sm_req_line    (csb_sm_req_line),
       .sm_req_upgrade (csb_sm_req_upgrade),
       .sm_req_way     (csb_sm_req_way),
-      .sm_req_ready   (mshr_sm_req_ready),
+      .sm_req_ready   (port_csb_sm_req_ready),
       .sm_fill_valid  (mshr_sm_fill_valid),
       .sm_fill_idx    (mshr_sm_fill_idx),
       .sm_fill_way    (mshr_sm_fill_way),
@@ -1104,6 +1199,156 @@ module lw_top #(
       .line_chk_line  (csb_line_chk_line),
       .line_chk_busy  (mshr_line_chk_busy),
       .occ            (csb_occ)
+  );
+
+  // ATOMICS UNIT
+  lw_amo #(
+      .PA_W      (PA_W),
+      .SET_W     (SET_W),
+      .TAG_W     (TAG_W),
+      .LINE_W    (LINE_W),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .SQ_IDX_W  (SQ_IDX_W),
+      .ROB_W     (ROB_W),
+      .DRAIN_PINS(LW_DRAIN_PINS)
+  ) u_amo (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .disp_st_valid     (disp_st_valid),
+      .disp_st_ready     (disp_st_ready),
+      .disp_st_thread    (disp_st_thread),
+      .disp_st_sq_idx    (disp_st_sq_idx),
+      .disp_st_amo_func  (disp_st_amo_func),
+      .iss_valid         (lsq_amo_valid),
+      .iss_thread        (lsq_amo_thread),
+      .iss_sq_idx        (lsq_amo_sq_idx),
+      .iss_rob           (lsq_amo_rob),
+      .iss_op            (lsq_amo_op),
+      .iss_size          (lsq_amo_size),
+      .iss_pa            (lsq_amo_pa),
+      .iss_data          (lsq_amo_data),
+      .st_drained        (lsq_st_drained),
+      .mnt_req           (mnt_req[2]),
+      .mnt_set           (mnt_set[2*SET_W+:SET_W]),
+      .mnt_tag           (mnt_tag[2*TAG_W+:TAG_W]),
+      .mnt_gnt           (arr_mnt_gnt[2]),
+      .mnt_rsp_valid     (arr_mnt_rsp_valid[2]),
+      .mnt_rsp_hit       (arr_mnt_rsp_hit[2]),
+      .mnt_rsp_way       (arr_mnt_rsp_way[6+:3]),
+      .mnt_rsp_state     (arr_mnt_rsp_state[4+:2]),
+      .stw_valid         (stw_valid[2]),
+      .stw_set           (stw_set[2*SET_W+:SET_W]),
+      .stw_way           (stw_way[6+:3]),
+      .stw_state         (stw_state[4+:2]),
+      .bg_req            (bg_req[4]),
+      .bg_write          (bg_write[4]),
+      .bg_thread         (bg_thread[4]),
+      .bg_mask           (bg_mask[32+:8]),
+      .bg_set            (bg_set[4*SET_W+:SET_W]),
+      .bg_way            (bg_way[12+:3]),
+      .bg_wdata          (bg_wdata[2048+:512]),
+      .bg_gnt            (arr_bg_gnt[32+:8]),
+      .bg_rdata          (arr_bg_rdata[2048+:512]),
+      .pin_valid         (pin_valid[0+:LW_DRAIN_PINS]),
+      .pin_set           (pin_set[0+:LW_DRAIN_PINS*SET_W]),
+      .pin_way           (pin_way[0+:LW_DRAIN_PINS*3]),
+      .prb_busy_valid    (coh_prb_busy_valid),
+      .prb_busy_line     (coh_prb_busy_line),
+      .lock_valid        (amo_lock_valid),
+      .lock_set          (amo_lock_set),
+      .lock_way          (amo_lock_way),
+      .keep_valid        (amo_keep_valid),
+      .keep_set          (amo_keep_set),
+      .keep_way          (amo_keep_way),
+      .hold_valid        (amo_hold_valid),
+      .hold_line         (amo_hold_line),
+      .sm_req_valid      (amo_sm_req_valid),
+      .sm_req_thread     (amo_sm_req_thread),
+      .sm_req_line       (amo_sm_req_line),
+      .sm_req_upgrade    (amo_sm_req_upgrade),
+      .sm_req_way        (amo_sm_req_way),
+      .sm_req_ready      (port_amo_sm_req_ready),
+      .sm_fill_valid     (port_amo_sm_fill_valid),
+      .sm_fill_way       (port_amo_sm_fill_way),
+      .sm_done_valid     (amo_sm_done_valid),
+      .sm_done_ready     (port_amo_sm_done_ready),
+      .ntf_valid         (ntf_valid),
+      .ntf_line          (ntf_line),
+      .ntf_thread_mask   (ntf_thread_mask),
+      .wr_ntf_valid      (ntf_valid[3]),
+      .wr_ntf_line       (ntf_line[3*LINE_W+:LINE_W]),
+      .wr_ntf_thread_mask(ntf_thread_mask[6+:2]),
+      .late_req          (amo_late_req),
+      .late_valid        (amo_late_valid),
+      .late_thread       (amo_late_thread),
+      .late_rob          (amo_late_rob),
+      .late_sq_idx       (amo_late_sq_idx),
+      .late_data         (amo_late_data),
+      .ev_atomic         (amo_ev_atomic),
+      .ev_sc_fail        (amo_ev_sc_fail)
+  );
+
+  // STORE-MISS AND LATE PORT SHARING
+  lw_amo_port #(
+      .CSB_IDX_W(CSB_IDX_W),
+      .SQ_IDX_W (SQ_IDX_W),
+      .LQ_IDX_W (LQ_IDX_W),
+      .ROB_W    (ROB_W),
+      .LINE_W   (LINE_W)
+  ) u_amo_port (
+      .csb_req_valid   (csb_sm_req_valid),
+      .csb_req_thread  (csb_sm_req_thread),
+      .csb_req_idx     (csb_sm_req_idx),
+      .csb_req_line    (csb_sm_req_line),
+      .csb_req_upgrade (csb_sm_req_upgrade),
+      .csb_req_way     (csb_sm_req_way),
+      .csb_req_ready   (port_csb_sm_req_ready),
+      .csb_fill_valid  (mshr_sm_fill_valid),
+      .csb_fill_idx    (mshr_sm_fill_idx),
+      .csb_fill_way    (mshr_sm_fill_way),
+      .csb_done_valid  (csb_sm_done_valid),
+      .csb_done_idx    (csb_sm_done_idx),
+      .amo_req_valid   (amo_sm_req_valid),
+      .amo_req_thread  (amo_sm_req_thread),
+      .amo_req_line    (amo_sm_req_line),
+      .amo_req_upgrade (amo_sm_req_upgrade),
+      .amo_req_way     (amo_sm_req_way),
+      .amo_req_ready   (port_amo_sm_req_ready),
+      .amo_fill_valid  (port_amo_sm_fill_valid),
+      .amo_fill_way    (port_amo_sm_fill_way),
+      .amo_done_valid  (amo_sm_done_valid),
+      .amo_done_ready  (port_amo_sm_done_ready),
+      .sm_req_valid    (port_sm_req_valid),
+      .sm_req_thread   (port_sm_req_thread),
+      .sm_req_idx      (port_sm_req_idx),
+      .sm_req_line     (port_sm_req_line),
+      .sm_req_upgrade  (port_sm_req_upgrade),
+      .sm_req_way      (port_sm_req_way),
+      .sm_req_ready    (mshr_sm_req_ready),
+      .sm_fill_valid   (mshr_sm_fill_valid_all),
+      .sm_fill_idx     (mshr_sm_fill_idx_all),
+      .sm_fill_way     (mshr_sm_fill_way_all),
+      .sm_done_valid   (port_sm_done_valid),
+      .sm_done_idx     (port_sm_done_idx),
+      .mshr_late_valid (mshr_late_valid),
+      .mshr_late_kind  (mshr_late_kind),
+      .mshr_late_thread(mshr_late_thread),
+      .mshr_late_rob   (mshr_late_rob),
+      .mshr_late_lq_idx(mshr_late_lq_idx),
+      .mshr_late_sq_idx(mshr_late_sq_idx),
+      .mshr_late_data  (mshr_late_data),
+      .amo_late_valid  (amo_late_valid),
+      .amo_late_thread (amo_late_thread),
+      .amo_late_rob    (amo_late_rob),
+      .amo_late_sq_idx (amo_late_sq_idx),
+      .amo_late_data   (amo_late_data),
+      .late_valid      (late_valid),
+      .late_kind       (late_kind),
+      .late_thread     (late_thread),
+      .late_rob        (late_rob),
+      .late_lq_idx     (late_lq_idx),
+      .late_sq_idx     (late_sq_idx),
+      .late_data       (late_data)
   );
 
   // CONFIGURATION AND COUNTERS
@@ -1134,6 +1379,8 @@ module lw_top #(
       .ld_rsp_kind    (ld_rsp_kind),
       .ld_rsp_cause   (ld_rsp_cause),
       .disp_stall     (lsq_disp_stall),
+      .amo_answer     (amo_ev_atomic),
+      .sc_fail        (amo_ev_sc_fail),
       .err_lsq        (lsq_err_core_if),
       .err_pipe       (pipe_err_core_if),
       .err_mshr       (mshr_err),

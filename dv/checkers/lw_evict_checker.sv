@@ -21,6 +21,9 @@ module lw_evict_checker #(
     input logic [            1:0] pin_valid,
     input logic [    2*SET_W-1:0] pin_set,
     input logic [            5:0] pin_way,
+    input logic                   lock_valid,
+    input logic [      SET_W-1:0] lock_set,
+    input logic [            2:0] lock_way,
     input logic [           15:0] arr_state_row,
     input logic                   rel_valid,
     input logic                   rel_ready,
@@ -48,6 +51,7 @@ module lw_evict_checker #(
     for (int p = 0; p < 2; p++) begin
       if (pin_valid[p] && pin_set[p*SET_W+:SET_W] == vic_req_set) blocked[pin_way[p*3+:3]] = 1'b1;
     end
+    if (lock_valid && lock_set == vic_req_set) blocked[lock_way] = 1'b1;
     mask        = vic_req_thread ? way_mask_t1 : way_mask_t0;
     elig        = mask & ~blocked;
     any_invalid = 1'b0;
@@ -136,6 +140,9 @@ bind lw_evict lw_evict_checker #(
     .pin_valid     (pin_valid),
     .pin_set       (pin_set),
     .pin_way       (pin_way),
+    .lock_valid    (lock_valid),
+    .lock_set      (lock_set),
+    .lock_way      (lock_way),
     .arr_state_row (arr_state_row),
     .rel_valid     (rel_valid),
     .rel_ready     (rel_ready),

@@ -76,6 +76,11 @@ module fv_csb #(
   logic [2*(CSB_IDX_W+1)-1:0] occ;
   logic mnt_rsp_valid;
 
+  // No atomics unit in this proof.
+  wire             lock_valid = 1'b0;
+  wire [SET_W-1:0] lock_set = '0;
+  wire [      2:0] lock_way = 3'd0;
+
   lw_csb #(
       .CSB_ENTRIES   (CSB_ENTRIES),
       .CSB_THREAD_MAX(CSB_THREAD_MAX),

@@ -122,6 +122,9 @@ module fv_mshr #(
   logic [2*CNT_W-1:0] occ;
   logic err;
 
+  // No atomics unit in this proof.
+  wire late_hold = 1'b0;
+
   lw_mshr #(
       .MSHRS       (MSHRS),
       .TARGETS     (TARGETS),

@@ -86,6 +86,11 @@ module fv_pipe #(
   logic [2:0] hit_way_s3;
   logic err_core_if;
 
+  // No atomics unit in this proof.
+  wire             lock_valid = 1'b0;
+  wire [SET_W-1:0] lock_set = '0;
+  wire [      2:0] lock_way = 3'd0;
+
   lw_load_pipe #(
       .PIPE_ID (0),
       .LQ_IDX_W(LQ_IDX_W),

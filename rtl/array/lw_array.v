@@ -23,14 +23,14 @@ module lw_array #(
     output wire [     1023:0] bank_data_s3,
 
     // MAINTENANCE LOOKUP
-    input  wire [        1:0] mnt_req,
-    input  wire [2*SET_W-1:0] mnt_set,
-    input  wire [2*TAG_W-1:0] mnt_tag,
-    output wire [        1:0] mnt_gnt,
-    output wire [        1:0] mnt_rsp_valid,
-    output wire [        1:0] mnt_rsp_hit,
-    output wire [        5:0] mnt_rsp_way,
-    output wire [        3:0] mnt_rsp_state,
+    input  wire [        2:0] mnt_req,
+    input  wire [3*SET_W-1:0] mnt_set,
+    input  wire [3*TAG_W-1:0] mnt_tag,
+    output wire [        2:0] mnt_gnt,
+    output wire [        2:0] mnt_rsp_valid,
+    output wire [        2:0] mnt_rsp_hit,
+    output wire [        8:0] mnt_rsp_way,
+    output wire [        5:0] mnt_rsp_state,
 
     // VICTIM READ
     input  wire [  SET_W-1:0] vic_set,
@@ -46,21 +46,21 @@ module lw_array #(
     input wire [        2:0] inst_way,
     input wire [  TAG_W-1:0] inst_tag,
     input wire [        1:0] inst_state,
-    input wire [        1:0] stw_valid,
-    input wire [2*SET_W-1:0] stw_set,
-    input wire [        5:0] stw_way,
-    input wire [        3:0] stw_state,
+    input wire [        2:0] stw_valid,
+    input wire [3*SET_W-1:0] stw_set,
+    input wire [        8:0] stw_way,
+    input wire [        5:0] stw_state,
 
     // BACKGROUND BANK TRAFFIC
-    input  wire [        3:0] bg_req,
-    input  wire [        3:0] bg_write,
-    input  wire [        3:0] bg_thread,
-    input  wire [       31:0] bg_mask,
-    input  wire [4*SET_W-1:0] bg_set,
-    input  wire [       11:0] bg_way,
-    input  wire [     2047:0] bg_wdata,
-    output wire [       31:0] bg_gnt,
-    output wire [     2047:0] bg_rdata
+    input  wire [        4:0] bg_req,
+    input  wire [        4:0] bg_write,
+    input  wire [        4:0] bg_thread,
+    input  wire [       39:0] bg_mask,
+    input  wire [5*SET_W-1:0] bg_set,
+    input  wire [       14:0] bg_way,
+    input  wire [     2559:0] bg_wdata,
+    output wire [       39:0] bg_gnt,
+    output wire [     2559:0] bg_rdata
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
@@ -68,7 +68,7 @@ module lw_array #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam MACROS = 2 * LW_BANKS;
-  localparam REQS = 6;
+  localparam REQS = 2 + LW_BG_CLIENTS;
 
   wire [  MACROS*REQS-1:0] arb_gnt;
   wire [       MACROS-1:0] pipe0_pick;
@@ -135,7 +135,7 @@ module lw_array #(
         wire    [ REQS-1:0] pick;
         wire    [ REQS-1:0] gnt;
         wire                use_bg;
-        reg     [      1:0] bg_sel;
+        reg     [      2:0] bg_sel;
         reg     [      1:0] way_sel;
         reg     [SET_W-1:0] set_sel;
         reg     [      7:0] addr;
@@ -147,7 +147,9 @@ module lw_array #(
           assign req[2+c] = bg_req[c] & bg_mask[8*c+b] & (bg_way[3*c+2] == h);
         end
 
-        lw_bank_arb u_arb (
+        lw_bank_arb #(
+            .REQS(REQS)
+        ) u_arb (
             .clk   (clk),
             .rst_n (rst_n),
             .req   (req),
@@ -160,10 +162,10 @@ module lw_array #(
         assign pipe1_pick[M]         = req[0] & pick[1];
         assign gnt                   = revoke[M] ? {REQS{1'b0}} : pick;
         assign arb_gnt[M*REQS+:REQS] = gnt;
-        assign use_bg                = |gnt[5:2];
+        assign use_bg                = |gnt[REQS-1:2];
 
         always @(*) begin
-          bg_sel  = 2'd0;
+          bg_sel  = 3'd0;
           way_sel = bank_way_s2[1:0];
           set_sel = bank_set_s2[0+:SET_W];
           if (gnt[1]) begin
@@ -172,7 +174,7 @@ module lw_array #(
           end
           for (k = 0; k < LW_BG_CLIENTS; k = k + 1) begin
             if (gnt[2+k]) begin
-              bg_sel  = k[1:0];
+              bg_sel  = k[2:0];
               way_sel = bg_way[3*k+:2];
               set_sel = bg_set[k*SET_W+:SET_W];
             end
@@ -230,8 +232,15 @@ module lw_array #(
   // READ DATA
   always @(posedge clk) begin
     pipe_half_s3 <= {bank_way_s2[5], bank_way_s2[2]};
-    bg_half_q    <= {bg_way[11], bg_way[8], bg_way[5], bg_way[2]};
   end
+
+  generate
+    for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin : g_bg_half
+      always @(posedge clk) begin
+        bg_half_q[c] <= bg_way[3*c+2];
+      end
+    end
+  endgenerate
 
   generate
     for (b = 0; b < LW_BANKS; b = b + 1) begin : g_rdata

@@ -14,14 +14,14 @@ module lw_array_tags #(
     output reg  [         31:0] state_row_s2,
 
     // MAINTENANCE LOOKUP
-    input  wire [        1:0] mnt_req,
-    input  wire [2*SET_W-1:0] mnt_set,
-    input  wire [2*TAG_W-1:0] mnt_tag,
-    output wire [        1:0] mnt_gnt,
-    output reg  [        1:0] mnt_rsp_valid,
-    output wire [        1:0] mnt_rsp_hit,
-    output wire [        5:0] mnt_rsp_way,
-    output wire [        3:0] mnt_rsp_state,
+    input  wire [        2:0] mnt_req,
+    input  wire [3*SET_W-1:0] mnt_set,
+    input  wire [3*TAG_W-1:0] mnt_tag,
+    output wire [        2:0] mnt_gnt,
+    output reg  [        2:0] mnt_rsp_valid,
+    output wire [        2:0] mnt_rsp_hit,
+    output wire [        8:0] mnt_rsp_way,
+    output wire [        5:0] mnt_rsp_state,
 
     // VICTIM READ
     input  wire [  SET_W-1:0] vic_set,
@@ -37,10 +37,10 @@ module lw_array_tags #(
     input wire [        2:0] inst_way,
     input wire [  TAG_W-1:0] inst_tag,
     input wire [        1:0] inst_state,
-    input wire [        1:0] stw_valid,
-    input wire [2*SET_W-1:0] stw_set,
-    input wire [        5:0] stw_way,
-    input wire [        3:0] stw_state
+    input wire [        2:0] stw_valid,
+    input wire [3*SET_W-1:0] stw_set,
+    input wire [        8:0] stw_way,
+    input wire [        5:0] stw_state
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
@@ -89,8 +89,11 @@ module lw_array_tags #(
   // MAINTENANCE LOOKUP
   assign mnt_gnt[LW_MNT_PROBE] = mnt_req[LW_MNT_PROBE];
   assign mnt_gnt[LW_MNT_DRAIN] = mnt_req[LW_MNT_DRAIN] & ~mnt_req[LW_MNT_PROBE];
-  assign lk_set = mnt_req[LW_MNT_PROBE] ? mnt_set[0+:SET_W] : mnt_set[SET_W+:SET_W];
-  assign lk_tag = mnt_req[LW_MNT_PROBE] ? mnt_tag[0+:TAG_W] : mnt_tag[TAG_W+:TAG_W];
+  assign mnt_gnt[LW_MNT_ATOMIC] = mnt_req[LW_MNT_ATOMIC] & ~mnt_req[LW_MNT_PROBE] & ~mnt_req[LW_MNT_DRAIN];
+  assign lk_set = mnt_req[LW_MNT_PROBE] ? mnt_set[0+:SET_W] :
+                  mnt_req[LW_MNT_DRAIN] ? mnt_set[SET_W+:SET_W] : mnt_set[2*SET_W+:SET_W];
+  assign lk_tag = mnt_req[LW_MNT_PROBE] ? mnt_tag[0+:TAG_W] :
+                  mnt_req[LW_MNT_DRAIN] ? mnt_tag[TAG_W+:TAG_W] : mnt_tag[2*TAG_W+:TAG_W];
 
   // The lookup sees this cycle's writes, so a victim taken now reads as a miss.
   always @(*) begin
@@ -105,7 +108,7 @@ module lw_array_tags #(
     if (inst_valid && inst_set == lk_set) begin
       lk_state[2*inst_way+:2] = inst_state;
     end
-    for (p = 0; p < 2; p = p + 1) begin
+    for (p = 0; p < LW_MNT_CLIENTS; p = p + 1) begin
       if (stw_valid[p] && stw_set[p*SET_W+:SET_W] == lk_set) begin
         lk_state[2*stw_way[3*p+:3]+:2] = stw_state[2*p+:2];
       end
@@ -128,7 +131,7 @@ module lw_array_tags #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mnt_rsp_valid <= 2'b00;
+      mnt_rsp_valid <= 3'b000;
     end else begin
       mnt_rsp_valid <= mnt_gnt;
     end
@@ -142,9 +145,9 @@ module lw_array_tags #(
     end
   end
 
-  assign mnt_rsp_hit   = {2{rsp_hit_q}};
-  assign mnt_rsp_way   = {2{rsp_way_q}};
-  assign mnt_rsp_state = {2{rsp_state_q}};
+  assign mnt_rsp_hit   = {3{rsp_hit_q}};
+  assign mnt_rsp_way   = {3{rsp_way_q}};
+  assign mnt_rsp_state = {3{rsp_state_q}};
 
   // STATE WRITES
   always @(posedge clk or negedge rst_n) begin
@@ -159,7 +162,7 @@ module lw_array_tags #(
       if (inst_valid) begin
         state_q[inst_set][2*inst_way+:2] <= inst_state;
       end
-      for (p = 0; p < 2; p = p + 1) begin
+      for (p = 0; p < LW_MNT_CLIENTS; p = p + 1) begin
         if (stw_valid[p]) begin
           state_q[stw_set[p*SET_W+:SET_W]][2*stw_way[3*p+:3]+:2] <= stw_state[2*p+:2];
         end

@@ -1,18 +1,19 @@
-// Grant of one data macro among the two load pipes and four background clients.
-module lw_bank_arb (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire [5:0] req,     // pipe 0, pipe 1, background 0 to 3
-    input  wire [5:0] thread,
-    input  wire       revoke,  // grant withdrawn after the fact, state kept
-    output reg  [5:0] gnt
+// Grant of one data macro among the two load pipes and the background clients.
+module lw_bank_arb #(
+    parameter REQS = 7
+) (
+    input  wire            clk,
+    input  wire            rst_n,
+    input  wire [REQS-1:0] req,     // pipe 0, pipe 1, background clients
+    input  wire [REQS-1:0] thread,
+    input  wire            revoke,  // grant withdrawn after the fact, state kept
+    output reg  [REQS-1:0] gnt
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
   `include "lw_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam REQS = 6;
   localparam AGE_W = 4;
   localparam AGE_MAX = 4'd8;
 
@@ -20,7 +21,10 @@ module lw_bank_arb (
   reg     [      2:0] ptr_q      [              0:1];
   reg                 pref_q;
 
+  localparam PRIO = 2 + LW_BG_ATOMIC;
+
   wire                load_claim;
+  wire                prio;
   reg     [ REQS-1:0] cont;
   wire                has_t0;
   wire                has_t1;
@@ -35,13 +39,16 @@ module lw_bank_arb (
   integer             i;
 
   // CONTENDERS
+  // The atomics client takes the macro whenever it asks, and the others leave their turn
+  // state as it was.
   assign load_claim = req[0] | req[1];
+  assign prio       = req[PRIO];
 
   // Background waits for macros a load holds this cycle until it has aged.
   always @(*) begin
     cont[1:0] = req[1:0];
     for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin
-      cont[2+c] = req[2+c] & (~load_claim | (age_q[c] >= AGE_MAX));
+      cont[2+c] = req[2+c] & (~load_claim | (age_q[c] >= AGE_MAX)) & ~prio;
     end
   end
 
@@ -72,7 +79,9 @@ module lw_bank_arb (
       end
     end
     gnt = {REQS{1'b0}};
-    if (found) begin
+    if (prio) begin
+      gnt[PRIO] = 1'b1;
+    end else if (found) begin
       gnt[winner] = 1'b1;
     end
   end
@@ -87,10 +96,10 @@ module lw_bank_arb (
         age_q[c] <= {AGE_W{1'b0}};
       end
     end else begin
-      if (both && !revoke) begin
+      if (both && !revoke && !prio) begin
         pref_q <= ~sel_thread;
       end
-      if (found && !revoke) begin
+      if (found && !revoke && !prio) begin
         ptr_q[sel_thread] <= (winner == REQS - 1) ? 3'd0 : winner + 3'd1;
       end
       for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin

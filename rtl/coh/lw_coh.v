@@ -113,6 +113,15 @@ module lw_coh #(
     input  wire [SET_W-1:0] drain_pin_set,
     input  wire [      2:0] drain_pin_way,
 
+    // ATOMIC LOCK AND LR HOLDS
+    input  wire                lock_valid,
+    input  wire [   SET_W-1:0] lock_set,
+    input  wire [         2:0] lock_way,
+    input  wire [         1:0] resv_hold_valid,
+    input  wire [2*LINE_W-1:0] resv_hold_line,
+    output wire                prb_busy_valid,
+    output wire [  LINE_W-1:0] prb_busy_line,
+
     // ORDERING NOTIFICATION AND ERROR
     output wire              ntf_valid,
     output wire [LINE_W-1:0] ntf_line,
@@ -436,6 +445,13 @@ module lw_coh #(
       .drain_pin_valid (drain_pin_valid),
       .drain_pin_set   (drain_pin_set),
       .drain_pin_way   (drain_pin_way),
+      .lock_valid      (lock_valid),
+      .lock_set        (lock_set),
+      .lock_way        (lock_way),
+      .resv_hold_valid (resv_hold_valid),
+      .resv_hold_line  (resv_hold_line),
+      .prb_busy_valid  (prb_busy_valid),
+      .prb_busy_line   (prb_busy_line),
       .ntf_valid       (ntf_valid),
       .ntf_line        (ntf_line),
       .ntf_thread_mask (ntf_thread_mask)

@@ -74,6 +74,15 @@ module lw_coh_probe #(
     input  wire [SET_W-1:0] drain_pin_set,
     input  wire [      2:0] drain_pin_way,
 
+    // ATOMIC LOCK AND LR HOLDS
+    input  wire                lock_valid,
+    input  wire [   SET_W-1:0] lock_set,
+    input  wire [         2:0] lock_way,
+    input  wire [         1:0] resv_hold_valid,
+    input  wire [2*LINE_W-1:0] resv_hold_line,
+    output wire                prb_busy_valid,
+    output wire [  LINE_W-1:0] prb_busy_line,
+
     // ORDERING NOTIFICATION
     output wire              ntf_valid,
     output wire [LINE_W-1:0] ntf_line,
@@ -89,7 +98,7 @@ module lw_coh_probe #(
   localparam ST_IDLE = 3'd0;
   localparam ST_LOOKUP = 3'd1;
   localparam ST_RESULT = 3'd2;
-  localparam ST_DRAIN = 3'd3;  // drain holds the way
+  localparam ST_DRAIN = 3'd3;  // drain pin, atomic lock or LR hold on the way
   localparam ST_READ = 3'd4;
   localparam ST_WRITE = 3'd5;
   localparam ST_WBB = 3'd6;  // line waits in the write-back buffer
@@ -119,6 +128,10 @@ module lw_coh_probe #(
   wire prb_rsp_miss = (prb_st_q == ST_RESULT) && mnt_rsp_valid && !mnt_rsp_hit;
   wire [2:0] prb_hit_way = prb_rsp_hit ? mnt_rsp_way : prb_way_q;
   wire prb_drain_busy = drain_pin_valid && drain_pin_set == prb_set && drain_pin_way == prb_hit_way;
+  wire prb_lock_busy = lock_valid && lock_set == prb_set && lock_way == prb_hit_way;
+  wire prb_hold_busy = (resv_hold_valid[0] && resv_hold_line[0+:LINE_W] == prb_line_q) ||
+                       (resv_hold_valid[1] && resv_hold_line[LINE_W+:LINE_W] == prb_line_q);
+  wire prb_wait = prb_drain_busy || prb_lock_busy || prb_hold_busy;
 
   // NEW STATE
   wire [LW_ST_W-1:0] prb_new_state = (prb_op_q == LW_PRB_TON) ? LW_ST_I :
@@ -170,7 +183,7 @@ module lw_coh_probe #(
             prb_pin_q   <= 1'b1;
             prb_way_q   <= mnt_rsp_way;
             prb_state_q <= mnt_rsp_state;
-            if (prb_drain_busy) begin
+            if (prb_wait) begin
               prb_st_q <= ST_DRAIN;
             end else if (mnt_rsp_state == LW_ST_M) begin
               prb_need_q <= {LW_BANKS{1'b1}};
@@ -191,9 +204,9 @@ module lw_coh_probe #(
           end
         end
 
-        // The drain may have made the line M, so look it up again once it lets go.
+        // The drain or the atomic may have made the line M, so look it up again once it lets go.
         ST_DRAIN: begin
-          if (!prb_drain_busy) prb_st_q <= ST_LOOKUP;
+          if (!prb_wait) prb_st_q <= ST_LOOKUP;
         end
 
         ST_READ: begin
@@ -249,6 +262,8 @@ module lw_coh_probe #(
 
   // OUTPUTS
   assign prb_ready = up && (prb_st_q == ST_IDLE);
+  assign prb_busy_valid = (prb_st_q != ST_IDLE);
+  assign prb_busy_line = prb_line_q;
   assign prb_chk_line = prb_line_q;
 
   assign mnt_req = prb_st_q == ST_LOOKUP;

@@ -63,6 +63,11 @@ module lw_csb #(
     input  wire [SET_W-1:0] probe_pin_set,
     input  wire [      2:0] probe_pin_way,
 
+    // ATOMIC LOCK
+    input wire             lock_valid,
+    input wire [SET_W-1:0] lock_set,
+    input wire [      2:0] lock_way,
+
     // ORDERING NOTIFICATION
     output wire              ntf_valid,
     output wire [LINE_W-1:0] ntf_line,
@@ -327,8 +332,12 @@ module lw_csb #(
   assign cand_line      = ent_line_q[cand_idx*LINE_W+:LINE_W];
   assign cand_probe_set = probe_pin_valid && (probe_pin_set == cand_line[SET_W-1:0]);
 
+  // A store target waits while the atomics unit locks its way, and blocks other drains meanwhile.
+  wire fill_locked = lock_valid && (lock_set == ent_line_q[fill_idx*LINE_W+:SET_W]) &&
+                     (lock_way == ent_fill_way_q[fill_idx*3+:3]);
+
   assign dr_idle        = (dr_state_q == DR_IDLE);
-  assign dr_take_fill   = dr_idle && fill_any;
+  assign dr_take_fill   = dr_idle && fill_any && !fill_locked;
   assign dr_turn        = dr_idle && !fill_any && cand_found;
   assign dr_start       = dr_turn && !line_chk_busy && !cand_probe_set;
 
@@ -337,7 +346,28 @@ module lw_csb #(
   // LOOKUP
   wire rsp_writable;
   wire rsp_probe_pinned;
+  wire rsp_locked;
   wire rsp_take;
+
+  // The pin output depends on this cycle's take, and the atomics unit decides its lock from that
+  // pin, so the take checks the lock of the previous cycle. A lock taken now was decided against
+  // no pin, which includes no take in this cycle.
+  reg             lock_prev_valid_q;
+  reg [SET_W-1:0] lock_prev_set_q;
+  reg [      2:0] lock_prev_way_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_prev_valid_q <= 1'b0;
+    end else begin
+      lock_prev_valid_q <= lock_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    lock_prev_set_q <= lock_set;
+    lock_prev_way_q <= lock_way;
+  end
 
   assign mnt_req = dr_start || (dr_state_q == DR_LOOKUP);
   assign mnt_set = dr_start ? cand_line[SET_W-1:0] : dr_line_q[SET_W-1:0];
@@ -346,7 +376,10 @@ module lw_csb #(
   assign rsp_writable = mnt_rsp_hit && ((mnt_rsp_state == LW_ST_M) || (mnt_rsp_state == LW_ST_E));
   assign rsp_probe_pinned = probe_pin_valid && (probe_pin_set == dr_line_q[SET_W-1:0]) &&
                             (probe_pin_way == mnt_rsp_way);
-  assign rsp_take = (dr_state_q == DR_RESULT) && mnt_rsp_valid && rsp_writable && !rsp_probe_pinned;
+  assign rsp_locked = lock_prev_valid_q && (lock_prev_set_q == dr_line_q[SET_W-1:0]) &&
+                      (lock_prev_way_q == mnt_rsp_way);
+  assign rsp_take = (dr_state_q == DR_RESULT) && mnt_rsp_valid && rsp_writable && !rsp_probe_pinned &&
+                    !rsp_locked;
 
   // The pin is driven in the result cycle itself so that a victim choice in that cycle already
   // skips the way. E goes to M at the same time, which keeps a later probe lookup from seeing E.

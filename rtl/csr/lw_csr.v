@@ -34,6 +34,8 @@ module lw_csr #(
     input wire [3:0] ld_rsp_kind,
     input wire [5:0] ld_rsp_cause,
     input wire [1:0] disp_stall,
+    input wire [1:0] amo_answer,
+    input wire [1:0] sc_fail,
 
     // ERRORS
     input  wire       err_lsq,
@@ -56,6 +58,8 @@ module lw_csr #(
   localparam [SLOT_W-1:0] EV_PER_THREAD = EVENTS;
   localparam [EV_IDX_W-1:0] EV_MISSES = LW_CNT_MISSES - LW_CNT_RPL_TLB;
   localparam [EV_IDX_W-1:0] EV_STALL = LW_CNT_DISP_STALL - LW_CNT_RPL_TLB;
+  localparam [EV_IDX_W-1:0] EV_ATOMICS = LW_CNT_ATOMICS - LW_CNT_RPL_TLB;
+  localparam [EV_IDX_W-1:0] EV_SC_FAIL = LW_CNT_SC_FAIL - LW_CNT_RPL_TLB;
 
   integer                         pipe_i;
   integer                         clear_i;
@@ -131,6 +135,12 @@ module lw_csr #(
     for (stall_t = 0; stall_t < 2; stall_t = stall_t + 1) begin
       if (disp_stall[stall_t]) begin
         event_inc[stall_t*EVENTS+{28'd0, EV_STALL}] = 2'd1;
+      end
+      if (amo_answer[stall_t]) begin
+        event_inc[stall_t*EVENTS+{28'd0, EV_ATOMICS}] = 2'd1;
+      end
+      if (sc_fail[stall_t]) begin
+        event_inc[stall_t*EVENTS+{28'd0, EV_SC_FAIL}] = 2'd1;
       end
     end
   end

@@ -23,6 +23,7 @@ module lw_dtlb #(
     output wire [       2:0] lk_exc_s2,
     output wire [       8:0] lk_exc_cause_s2,
     output wire              port1_busy,
+    input  wire              st_load_s1,  // store port lookup checked as a load (LR)
 
     // SFENCE.VMA
     input  wire [       1:0] st_drained,
@@ -131,6 +132,7 @@ module lw_dtlb #(
   reg [            PORTS-1:0] thread_s2;
   reg [PORTS*TLB_ENTRIES-1:0] match_s2;
   reg [         PORTS*64-1:0] va_s2;
+  reg                         st_load_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,7 +147,8 @@ module lw_dtlb #(
   end
 
   always @(posedge clk) begin
-    va_s2 <= lk_va_s1;
+    va_s2      <= lk_va_s1;
+    st_load_s2 <= st_load_s1;
   end
 
   // S2 ENTRY SELECT
@@ -200,6 +203,7 @@ module lw_dtlb #(
           .level_s2       (sel_level_s2[gp*2+:2]),
           .perm_s2        (sel_perm_s2[gp*8+:8]),
           .ppn_over_s2    (sel_over_s2[gp]),
+          .as_load_s2     ((gp == STORE_PORT) && st_load_s2),
           .ctx_satp_mode  (ctx_satp_mode),
           .ctx_asid       (ctx_asid),
           .ctx_priv       (ctx_priv),

@@ -12,6 +12,7 @@ module lw_dtlb_port #(
     input wire [      1:0] level_s2,
     input wire [      7:0] perm_s2,
     input wire             ppn_over_s2,
+    input wire             as_load_s2,
 
     // THREAD CONTEXT
     input wire [         7:0] ctx_satp_mode,
@@ -60,7 +61,7 @@ module lw_dtlb_port #(
 
   // PERMISSIONS
   wire readable = perm_s2[LW_PTE_R] || (perm_s2[LW_PTE_X] && mxr);
-  wire access_ok = STORE ? (perm_s2[LW_PTE_W] && perm_s2[LW_PTE_D]) : readable;
+  wire access_ok = (STORE && !as_load_s2) ? (perm_s2[LW_PTE_W] && perm_s2[LW_PTE_D]) : readable;
   wire user_ok = perm_s2[LW_PTE_U] ? (priv == LW_PRIV_U || sum) : (priv != LW_PRIV_U);
   wire perm_ok = access_ok && user_ok && perm_s2[LW_PTE_A];
 

@@ -35,6 +35,9 @@ module lw_evict #(
     input wire [            1:0] pin_valid,
     input wire [    2*SET_W-1:0] pin_set,
     input wire [            5:0] pin_way,
+    input wire                   lock_valid,
+    input wire [      SET_W-1:0] lock_set,
+    input wire [            2:0] lock_way,
 
     // ARRAY
     output wire [  SET_W-1:0] arr_set,
@@ -137,6 +140,9 @@ module lw_evict #(
       if (pin_valid[p] && pin_set[p*SET_W+:SET_W] == vic_req_set) begin
         evict_pin_ways[pin_way[p*3+:3]] = 1'b1;
       end
+    end
+    if (lock_valid && lock_set == vic_req_set) begin
+      evict_pin_ways[lock_way] = 1'b1;
     end
   end
 

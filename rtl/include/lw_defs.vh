@@ -179,7 +179,7 @@ localparam LW_BG_DRAIN     = 1;
 localparam LW_BG_WBB       = 2;
 localparam LW_BG_PROBE     = 3;
 localparam LW_BG_ATOMIC    = 4;  // granted ahead of every other requester
-localparam LW_BG_CLIENTS   = 4;
+localparam LW_BG_CLIENTS   = 5;
 
 // MAINTENANCE PORT CLIENTS
 localparam LW_MNT_PROBE    = 0;
@@ -192,7 +192,7 @@ localparam LW_NTF_EVICT    = 0;
 localparam LW_NTF_PROBE    = 1;
 localparam LW_NTF_DRAIN    = 2;
 localparam LW_NTF_ATOMIC   = 3;
-localparam LW_NTF_SOURCES  = 3;
+localparam LW_NTF_SOURCES  = 4;
 
 // DRAIN PINS SEEN BY THE ATOMICS UNIT
 localparam LW_DRAIN_PINS   = 1;

@@ -30,9 +30,9 @@ module lw_lq_search #(
     input wire [LQ_IDX_W:0] st_chk_lq_snap,
 
     // NOTIFICATIONS
-    input wire [         2:0] ntf_valid,
-    input wire [3*LINE_W-1:0] ntf_line,
-    input wire [         5:0] ntf_thread_mask,
+    input wire [         3:0] ntf_valid,
+    input wire [4*LINE_W-1:0] ntf_line,
+    input wire [         7:0] ntf_thread_mask,
 
     output reg [2*LQ_ENTRIES-1:0] flag_set
 );
@@ -81,14 +81,14 @@ module lw_lq_search #(
   endfunction
 
   // DELAYED NOTIFICATIONS
-  reg [         2:0] ntf_valid_q;
-  reg [3*LINE_W-1:0] ntf_line_q;
-  reg [         5:0] ntf_mask_q;
+  reg [         3:0] ntf_valid_q;
+  reg [4*LINE_W-1:0] ntf_line_q;
+  reg [         7:0] ntf_mask_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ntf_valid_q <= 3'b000;
-      ntf_mask_q  <= 6'b0;
+      ntf_valid_q <= 4'b0000;
+      ntf_mask_q  <= 8'b0;
     end else begin
       ntf_valid_q <= ntf_valid;
       ntf_mask_q  <= ntf_thread_mask;

@@ -23,7 +23,7 @@ module lw_lsq #(
     input  wire                  disp_st_thread,
     input  wire [     ROB_W-1:0] disp_st_rob,
     input  wire [           2:0] disp_st_op,
-    /* verilator lint_off UNUSEDSIGNAL */  // for the atomics unit, not built yet
+    /* verilator lint_off UNUSEDSIGNAL */  // kept per entry by the atomics unit
     input  wire [           3:0] disp_st_amo_func,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [           1:0] disp_st_size,
@@ -92,9 +92,11 @@ module lw_lsq #(
     input wire                  late_kind,
     input wire                  late_thread,
     input wire [  LQ_IDX_W-1:0] late_lq_idx,
+    input wire [  SQ_IDX_W-1:0] late_sq_idx,
 
     // STORE TRANSLATION
     output wire            st_tlb_req_s1,
+    output wire            st_tlb_load_s1,
     output wire            st_tlb_thread_s1,
     output wire [    63:0] st_tlb_va_s1,
     input  wire            st_tlb_hit_s2,
@@ -113,9 +115,19 @@ module lw_lsq #(
     output wire [     1:0] st_drained,
 
     // ORDERING NOTIFICATIONS
-    input wire [         2:0] ntf_valid,
-    input wire [3*LINE_W-1:0] ntf_line,
-    input wire [         5:0] ntf_thread_mask,
+    input wire [         3:0] ntf_valid,
+    input wire [4*LINE_W-1:0] ntf_line,
+    input wire [         7:0] ntf_thread_mask,
+
+    // ATOMIC HAND-OFF
+    output wire                amo_valid,
+    output wire                amo_thread,
+    output wire [SQ_IDX_W-1:0] amo_sq_idx,
+    output wire [   ROB_W-1:0] amo_rob,
+    output wire [         2:0] amo_op,
+    output wire [         1:0] amo_size,
+    output wire [    PA_W-1:0] amo_pa,
+    output wire [        63:0] amo_data,
 
     // STATUS
     output wire [2*(LQ_IDX_W+1)-1:0] lq_occ,
@@ -338,6 +350,10 @@ module lw_lsq #(
       .cmt_st_thread  (cmt_st_thread),
       .cmt_st_sq_idx  (cmt_st_sq_idx),
       .cmt_st_ready   (cmt_st_ready),
+      .late_valid     (late_valid),
+      .late_kind      (late_kind),
+      .late_thread    (late_thread),
+      .late_sq_idx    (late_sq_idx),
       .csb_cmt_valid  (csb_cmt_valid),
       .csb_cmt_thread (csb_cmt_thread),
       .csb_cmt_pa     (csb_cmt_pa),
@@ -427,6 +443,7 @@ module lw_lsq #(
       .sq_rd_rob          (sq_rd_rob),
       .sq_rd_lq_snap      (sq_rd_lq_snap),
       .st_tlb_req_s1      (st_tlb_req_s1),
+      .st_tlb_load_s1     (st_tlb_load_s1),
       .st_tlb_thread_s1   (st_tlb_thread_s1),
       .st_tlb_va_s1       (st_tlb_va_s1),
       .st_tlb_hit_s2      (st_tlb_hit_s2),
@@ -449,6 +466,14 @@ module lw_lsq #(
       .flush_valid        (flush_valid),
       .flush_thread       (flush_thread),
       .flush_rob          (flush_rob),
+      .amo_valid          (amo_valid),
+      .amo_thread         (amo_thread),
+      .amo_sq_idx         (amo_sq_idx),
+      .amo_rob            (amo_rob),
+      .amo_op             (amo_op),
+      .amo_size           (amo_size),
+      .amo_pa             (amo_pa),
+      .amo_data           (amo_data),
       .st_misuse          (st_misuse)
   );
 

@@ -42,6 +42,12 @@ module lw_sq #(
     output reg [     4*SQ_ENTRIES-1:0] sq_size,
     output reg [   128*SQ_ENTRIES-1:0] sq_data,
 
+    // ATOMIC ANSWERS
+    input wire                late_valid,
+    input wire                late_kind,
+    input wire                late_thread,
+    input wire [SQ_IDX_W-1:0] late_sq_idx,
+
     // COMMIT
     input  wire                cmt_st_valid,
     input  wire                cmt_st_thread,
@@ -123,6 +129,7 @@ module lw_sq #(
   reg [ LQ_PTR_W-1:0] ent_lq_snap  [0:ENTRIES-1];
   reg                 ent_known    [0:ENTRIES-1];  // address and data written
   reg                 ent_committed[0:ENTRIES-1];
+  reg                 ent_answered [0:ENTRIES-1];  // LR, SC or AMO result given
   reg [     PA_W-1:0] ent_pa       [0:ENTRIES-1];
   reg [         63:0] ent_data     [0:ENTRIES-1];
 
@@ -143,7 +150,7 @@ module lw_sq #(
   always @* begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
       sq_store_known[e]   = ent_valid[e] && ent_op[e] == LW_SOP_STORE && ent_known[e];
-      sq_barrier[e]       = ent_valid[e] && ent_op[e] != LW_SOP_STORE && ~ent_committed[e];
+      sq_barrier[e]       = ent_valid[e] && ent_op[e] != LW_SOP_STORE && ~ent_committed[e] && ~ent_answered[e];
       sq_pa[e*PA_W+:PA_W] = ent_pa[e];
       sq_size[2*e+:2]     = ent_size[e];
       sq_data[64*e+:64]   = ent_data[e];
@@ -165,13 +172,14 @@ module lw_sq #(
 
   // COMMIT
   // FENCE, LR, SC and AMO commit only on a drained thread. They are then at the head,
-  // so they free in the commit cycle.
+  // so they free in the commit cycle. LR, SC and AMO also wait for their answer.
   wire [SQ_IDX_W:0] cmt_ent = ent_of(cmt_st_thread, cmt_st_sq_idx);
   wire cmt_barrier = ent_valid[cmt_ent] && ent_op[cmt_ent] != LW_SOP_STORE;
+  wire cmt_unanswered = cmt_barrier && ent_op[cmt_ent] != LW_SOP_FENCE && ~ent_answered[cmt_ent];
   wire cmt_ok = ent_valid[cmt_ent] && ~ent_committed[cmt_ent] &&
                 cmt_st_sq_idx == cmt_q[cmt_st_thread][SQ_IDX_W-1:0];
 
-  assign cmt_st_ready = rst_n && (~cmt_barrier || st_drained[cmt_st_thread]);
+  assign cmt_st_ready = rst_n && (~cmt_barrier || (st_drained[cmt_st_thread] && ~cmt_unanswered));
 
   wire cmt_take = cmt_st_valid && cmt_st_ready && cmt_ok;
   assign sq_misuse = cmt_st_valid && cmt_st_ready && ~cmt_ok;
@@ -231,6 +239,7 @@ module lw_sq #(
         ent_valid[e]     <= 1'b0;
         ent_known[e]     <= 1'b0;
         ent_committed[e] <= 1'b0;
+        ent_answered[e]  <= 1'b0;
       end
       for (t = 0; t < 2; t = t + 1) begin
         head_q[t]  <= {SQ_PTR_W{1'b0}};
@@ -250,6 +259,10 @@ module lw_sq #(
         ent_known[ent_of(sq_wr_thread, sq_wr_idx)] <= 1'b1;
         ent_pa[ent_of(sq_wr_thread, sq_wr_idx)]    <= sq_wr_pa;
         ent_data[ent_of(sq_wr_thread, sq_wr_idx)]  <= sq_wr_data;
+      end
+
+      if (late_valid && late_kind == LW_LATE_ATOMIC) begin
+        ent_answered[ent_of(late_thread, late_sq_idx)] <= 1'b1;
       end
 
       if (cmt_take) begin
@@ -275,6 +288,7 @@ module lw_sq #(
         ent_lq_snap[ent_of(disp_st_thread, st_idx)]   <= st_lq_snap;
         ent_known[ent_of(disp_st_thread, st_idx)]     <= 1'b0;
         ent_committed[ent_of(disp_st_thread, st_idx)] <= 1'b0;
+        ent_answered[ent_of(disp_st_thread, st_idx)]  <= 1'b0;
       end
 
       for (t = 0; t < 2; t = t + 1) begin

@@ -28,6 +28,7 @@ module lw_st_pipe #(
 
     // TRANSLATION
     output wire            st_tlb_req_s1,
+    output wire            st_tlb_load_s1,  // LR, checked with load permission
     output wire            st_tlb_thread_s1,
     output wire [    63:0] st_tlb_va_s1,
     input  wire            st_tlb_hit_s2,
@@ -51,6 +52,16 @@ module lw_st_pipe #(
     output reg [SQ_IDX_W-1:0] st_rsp_sq_idx,
     output reg [         1:0] st_rsp_kind,
     output reg [         2:0] st_rsp_cause,
+
+    // ATOMIC HAND-OFF
+    output wire                amo_valid,
+    output wire                amo_thread,
+    output wire [SQ_IDX_W-1:0] amo_sq_idx,
+    output wire [   ROB_W-1:0] amo_rob,
+    output reg  [         2:0] amo_op,
+    output reg  [         1:0] amo_size,
+    output reg  [    PA_W-1:0] amo_pa,
+    output reg  [        63:0] amo_data,
 
     // FLUSH
     input wire             flush_valid,
@@ -82,7 +93,8 @@ module lw_st_pipe #(
   wire s1_kill = flush_valid && flush_thread == st_iss_thread && rob_ge(sq_rd_rob, flush_rob);
 
   assign st_misuse = st_iss_valid && rst_n && ~s1_ok;
-  assign st_tlb_req_s1 = s1_ok && sq_rd_op == LW_SOP_STORE;
+  assign st_tlb_req_s1 = s1_ok;
+  assign st_tlb_load_s1 = sq_rd_op == LW_SOP_LR;
   assign st_tlb_thread_s1 = st_iss_thread;
   assign st_tlb_va_s1     = st_iss_base + {{(64 - LW_IMM_W) {st_iss_offset[LW_IMM_W-1]}}, st_iss_offset};
 
@@ -92,6 +104,7 @@ module lw_st_pipe #(
   reg [SQ_IDX_W-1:0] s2_idx;
   reg [   ROB_W-1:0] s2_rob;
   reg                s2_atomic;
+  reg [         2:0] s2_op;
   reg [         1:0] s2_size;
   reg [         5:0] s2_offset;
   reg [        63:0] s2_data;
@@ -107,6 +120,7 @@ module lw_st_pipe #(
     s2_idx     <= st_iss_sq_idx;
     s2_rob     <= sq_rd_rob;
     s2_atomic  <= sq_rd_op != LW_SOP_STORE;
+    s2_op      <= sq_rd_op;
     s2_size    <= sq_rd_size;
     s2_offset  <= st_tlb_va_s1[5:0];
     s2_data    <= st_iss_data;
@@ -114,22 +128,21 @@ module lw_st_pipe #(
   end
 
   // S2 OUTCOME
-  // Atomics have no execution unit yet and answer with an access fault.
+  // An atomic must be aligned to its size, and a store only kept inside its line.
   wire s2_live = s2_valid && ~(flush_valid && flush_thread == s2_thread && rob_ge(
       s2_rob, flush_rob
   ));
   wire [6:0] s2_end = {1'b0, s2_offset} + (7'd1 << s2_size);
   wire s2_cross = s2_end > 7'd64;
+  wire [5:0] s2_low = (6'd1 << s2_size) - 6'd1;
+  wire s2_misaligned = s2_atomic ? ((s2_offset & s2_low) != 6'd0) : s2_cross;
   reg [1:0] s2_kind;
   reg [2:0] s2_cause;
 
   always @* begin
     s2_kind  = LW_SRSP_DONE;
     s2_cause = LW_EXC_MISALIGN;
-    if (s2_atomic) begin
-      s2_kind  = LW_SRSP_EXC;
-      s2_cause = LW_EXC_ACCESS;
-    end else if (s2_cross) begin
+    if (s2_misaligned) begin
       s2_kind  = LW_SRSP_EXC;
       s2_cause = LW_EXC_MISALIGN;
     end else if (st_tlb_exc_s2) begin
@@ -141,7 +154,7 @@ module lw_st_pipe #(
     end
   end
 
-  assign sq_wr_valid    = s2_live && s2_kind == LW_SRSP_DONE;
+  assign sq_wr_valid    = s2_live && s2_kind == LW_SRSP_DONE && !s2_atomic;
   assign sq_wr_thread   = s2_thread;
   assign sq_wr_idx      = s2_idx;
   assign sq_wr_pa       = st_tlb_pa_s2;
@@ -156,6 +169,7 @@ module lw_st_pipe #(
   reg [ROB_W-1:0] s3_rob;
   reg [1:0] s3_kind;
   reg [2:0] s3_cause;
+  reg s3_atomic;
 
   wire s3_live = s3_valid && ~(flush_valid && flush_thread == s3_thread && rob_ge(
       s3_rob, flush_rob
@@ -177,11 +191,22 @@ module lw_st_pipe #(
     s3_rob        <= s2_rob;
     s3_kind       <= s2_kind;
     s3_cause      <= s2_cause;
+    s3_atomic     <= s2_atomic;
+    amo_op        <= s2_op;
+    amo_size      <= s2_size;
+    amo_pa        <= st_tlb_pa_s2;
+    amo_data      <= s2_data;
     st_rsp_thread <= s3_thread;
     st_rsp_rob    <= s3_rob;
     st_rsp_sq_idx <= s3_idx;
     st_rsp_kind   <= s3_kind;
     st_rsp_cause  <= s3_cause;
   end
+
+  // S3 HAND-OFF TO THE ATOMICS UNIT
+  assign amo_valid  = s3_live && s3_atomic && s3_kind == LW_SRSP_DONE;
+  assign amo_thread = s3_thread;
+  assign amo_sq_idx = s3_idx;
+  assign amo_rob    = s3_rob;
 
 endmodule

@@ -93,6 +93,7 @@ module lw_fill_buffer #(
     output reg  [LQ_IDX_W-1:0] late_lq_idx,
     output wire [SQ_IDX_W-1:0] late_sq_idx,
     output reg  [        63:0] late_data,
+    input  wire                late_hold,
 
     // STORE TARGETS
     output reg                  sm_fill_valid,
@@ -436,8 +437,8 @@ module lw_fill_buffer #(
       end
 
       // late answer
-      late_valid <= ans_any;
-      if (ans_any) begin
+      late_valid <= ans_any && !late_hold;
+      if (ans_any && !late_hold) begin
         tlive[ans_fb][ans_slot] <= 1'b0;
         late_thread <= ans_tgt[0];
         late_rob <= ans_tgt[ROB_LSB+:ROB_W];

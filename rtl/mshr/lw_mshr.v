@@ -106,6 +106,7 @@ module lw_mshr #(
     output wire [LQ_IDX_W-1:0] late_lq_idx,
     output wire [SQ_IDX_W-1:0] late_sq_idx,
     output wire [        63:0] late_data,
+    input  wire                late_hold,  // port taken by an atomic answer next cycle
 
     // FLUSH, CONFIGURATION AND STATUS
     input  wire                        flush_valid,
@@ -424,6 +425,7 @@ module lw_mshr #(
       .late_lq_idx  (late_lq_idx),
       .late_sq_idx  (late_sq_idx),
       .late_data    (late_data),
+      .late_hold    (late_hold),
       .sm_fill_valid(sm_fill_valid),
       .sm_fill_idx  (sm_fill_idx),
       .sm_fill_way  (sm_fill_way),

@@ -100,6 +100,11 @@ module lw_load_pipe #(
     output wire [SET_W-1:0] hit_set_s3,
     output wire [      2:0] hit_way_s3,
 
+    // ATOMIC LOCK
+    input wire             lock_valid,
+    input wire [SET_W-1:0] lock_set,
+    input wire [      2:0] lock_way,
+
     output reg err_core_if
 );
 
@@ -196,6 +201,8 @@ module lw_load_pipe #(
   reg                    tag_hit_s3;
   reg     [         2:0] way_s3;
   reg                    gnt_s3;
+  reg                    busy_s3;
+  wire                   busy_s2;
   wire    [         7:0] need_s3;
   wire    [         7:0] csb_need_s3;
   wire                   csb_full_s3;
@@ -291,6 +298,7 @@ module lw_load_pipe #(
   end
 
   assign tag_hit_s2 = |hit_vec_s2;
+  assign busy_s2 = lock_valid && (lock_set == set_s2) && hit_vec_s2[lock_way];
   assign kill_s2 = flush_valid & (flush_thread == thread_s2) & rob_at_or_after(rob_s2, flush_rob);
 
   // S2 BANK REQUEST AND BROADCAST
@@ -330,6 +338,7 @@ module lw_load_pipe #(
       tag_hit_s3   <= tag_hit_s2;
       way_s3       <= hit_way_s2;
       gnt_s3       <= bank_req_s2 & bank_gnt_s2;
+      busy_s3      <= busy_s2;
     end
   end
 
@@ -369,7 +378,10 @@ module lw_load_pipe #(
     end else if (fwd_hit_s3) begin
       data_s3 = fwd_data_s3;
     end else if (tag_hit_s3) begin
-      if (gnt_s3) begin
+      if (busy_s3) begin
+        kind_s3  = LW_RSP_REPLAY;
+        cause_s3 = LW_RPL_BUSY;
+      end else if (gnt_s3) begin
         data_s3  = merge_bytes(csb_mask_s3, csb_data_s3, array_s3);
         touch_s3 = 1'b1;
       end else begin

@@ -13,7 +13,7 @@ module tb_csr;
   localparam logic [11:0] A_STATUS = 12'h018;
   localparam logic [11:0] A_CNT_T0 = 12'h100;
   localparam logic [11:0] A_CNT_T1 = 12'h180;
-  localparam int COUNTERS = 12;
+  localparam int COUNTERS = 14;
   localparam logic [1:0] RSP_MISS = 2'd1;
   localparam logic [1:0] RSP_REPLAY = 2'd2;
 
@@ -45,6 +45,8 @@ module tb_csr;
   logic [                 3:0] ld_rsp_kind;
   logic [                 5:0] ld_rsp_cause;
   logic [                 1:0] disp_stall;
+  logic [                 1:0] amo_answer;
+  logic [                 1:0] sc_fail;
   logic                        err_lsq;
   logic [                 1:0] err_pipe;
   logic                        err_mshr;
@@ -84,6 +86,8 @@ module tb_csr;
       .ld_rsp_kind  (ld_rsp_kind),
       .ld_rsp_cause (ld_rsp_cause),
       .disp_stall   (disp_stall),
+      .amo_answer   (amo_answer),
+      .sc_fail      (sc_fail),
       .err_lsq      (err_lsq),
       .err_pipe     (err_pipe),
       .err_mshr     (err_mshr),
@@ -151,6 +155,8 @@ module tb_csr;
       if (ld_rsp_valid[p] && ld_rsp_kind[2*p+:2] == RSP_MISS) inc[ld_rsp_thread[p]][10]++;
     end
     for (int t = 0; t < 2; t++) if (disp_stall[t]) inc[t][11]++;
+    for (int t = 0; t < 2; t++) if (amo_answer[t]) inc[t][12]++;
+    for (int t = 0; t < 2; t++) if (sc_fail[t]) inc[t][13]++;
   endfunction
 
   always @(posedge clk) begin
@@ -206,6 +212,8 @@ module tb_csr;
     ld_rsp_kind   <= 4'($urandom);
     ld_rsp_cause  <= 6'($urandom);
     disp_stall    <= events_on ? 2'($urandom) : 2'b00;
+    amo_answer    <= events_on ? 2'($urandom) : 2'b00;
+    sc_fail       <= events_on ? 2'($urandom) : 2'b00;
     lq_occ        <= 12'($urandom);
     sq_occ        <= 12'($urandom);
     csb_occ       <= 10'($urandom);

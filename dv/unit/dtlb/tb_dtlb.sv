@@ -82,6 +82,9 @@ module tb_dtlb;
   logic [         7:0] ptw_rsp_perm;
   logic [         1:0] ptw_rsp_fault;
 
+  // An LR looks up on the store port with load permission.
+  bit st_load_mode = 1'b0;
+
   lw_dtlb #(
       .TLB_ENTRIES(N),
       .PA_W       (PA_W),
@@ -97,6 +100,7 @@ module tb_dtlb;
       .lk_valid_s1      (lk_valid_s1),
       .lk_thread_s1     (lk_thread_s1),
       .lk_va_s1         (lk_va_s1),
+      .st_load_s1       (st_load_mode),
       .lk_hit_s2        (lk_hit_s2),
       .lk_pa_s2         (lk_pa_s2),
       .lk_exc_s2        (lk_exc_s2),
@@ -124,6 +128,7 @@ module tb_dtlb;
   );
 
   int n_checks = 0;
+  int n_load_mode = 0;
 
   // PAGE TABLE
   // Leaves are kept per thread, per ASID (or global) and per level. A lookup tries 1 GiB,
@@ -399,7 +404,10 @@ module tb_dtlb;
     bit              exp_exc;
     logic [     2:0] exp_cause;
     logic [PA_W-1:0] exp_pa;
+    bit              load_mode;
     tries = 0;
+    load_mode = (port == 2) && ($urandom_range(3) == 0);
+    if (port == 2) st_load_mode = load_mode;
     forever begin
       tries++;
       lookup(port, thread, va, hit, exc, cause, pa);
@@ -411,13 +419,15 @@ module tb_dtlb;
       end
       repeat ($urandom_range(0, 2)) @(negedge clk);
     end
-    ref_translate(thread, va, port == 2, exp_exc, exp_cause, exp_pa);
+    ref_translate(thread, va, port == 2 && !load_mode, exp_exc, exp_cause, exp_pa);
     if (exc != exp_exc || (exc && cause != exp_cause) || (!exc && pa != exp_pa)) begin
       $fatal(
           1,
-          "tb_dtlb: port %0d thread %0d va %h: got exc %0d cause %0d pa %h, expected exc %0d cause %0d pa %h",
-          port, thread, va, exc, cause, pa, exp_exc, exp_cause, exp_pa);
+          "tb_dtlb: port %0d load mode %0d thread %0d va %h: got exc %0d cause %0d pa %h, expected exc %0d cause %0d pa %h",
+          port, load_mode, thread, va, exc, cause, pa, exp_exc, exp_cause, exp_pa);
     end
+    if (load_mode) n_load_mode++;
+    if (port == 2) st_load_mode = 1'b0;
     n_checks++;
   endtask
 
@@ -1103,8 +1113,9 @@ module tb_dtlb;
     access_expect(1, 1'b0, 64'h0000_0000_7800_1010, 1'b0, "walk of before reset forgotten");
 
     repeat (5) @(negedge clk);
-    $display("tb_dtlb: seed %0d, %0d checks, %0d walks, %0d cycles", seed, n_checks, walks_total,
-             cycle);
+    if (n_load_mode < 20) $fatal(1, "tb_dtlb: only %0d store-port lookups with load permission", n_load_mode);
+    $display("tb_dtlb: seed %0d, %0d checks (%0d store-port lookups with load permission), %0d walks, %0d cycles",
+             seed, n_checks, n_load_mode, walks_total, cycle);
     $display("PASS tb_dtlb");
     $finish;
   end

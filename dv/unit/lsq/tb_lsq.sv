@@ -142,7 +142,17 @@ module lsq_bench #(
   logic                      late_kind;
   logic                      late_thread;
   logic [      LQ_IDX_W-1:0] late_lq_idx;
+  logic [      SQ_IDX_W-1:0] late_sq_idx;
   logic                      st_tlb_req_s1;
+  logic                      st_tlb_load_s1;
+  logic                      amo_valid;
+  logic                      amo_thread;
+  logic [      SQ_IDX_W-1:0] amo_sq_idx;
+  logic [         ROB_W-1:0] amo_rob;
+  logic [               2:0] amo_op;
+  logic [               1:0] amo_size;
+  logic [              43:0] amo_pa;
+  logic [              63:0] amo_data;
   logic                      st_tlb_thread_s1;
   logic [              63:0] st_tlb_va_s1;
   logic                      st_tlb_hit_s2;
@@ -157,9 +167,9 @@ module lsq_bench #(
   logic                      csb_cmt_ready;
   logic [               1:0] csb_thread_busy;
   logic [               1:0] st_drained;
-  logic [               2:0] ntf_valid;
-  logic [      3*LINE_W-1:0] ntf_line;
-  logic [               5:0] ntf_thread_mask;
+  logic [               3:0] ntf_valid;
+  logic [      4*LINE_W-1:0] ntf_line;
+  logic [               7:0] ntf_thread_mask;
   logic [2*(LQ_IDX_W+1)-1:0] lq_occ;
   logic [2*(SQ_IDX_W+1)-1:0] sq_occ;
   logic [               1:0] disp_stall;
@@ -242,7 +252,17 @@ module lsq_bench #(
       .late_kind           (late_kind),
       .late_thread         (late_thread),
       .late_lq_idx         (late_lq_idx),
+      .late_sq_idx         (late_sq_idx),
       .st_tlb_req_s1       (st_tlb_req_s1),
+      .st_tlb_load_s1      (st_tlb_load_s1),
+      .amo_valid           (amo_valid),
+      .amo_thread          (amo_thread),
+      .amo_sq_idx          (amo_sq_idx),
+      .amo_rob             (amo_rob),
+      .amo_op              (amo_op),
+      .amo_size            (amo_size),
+      .amo_pa              (amo_pa),
+      .amo_data            (amo_data),
       .st_tlb_thread_s1    (st_tlb_thread_s1),
       .st_tlb_va_s1        (st_tlb_va_s1),
       .st_tlb_hit_s2       (st_tlb_hit_s2),
@@ -299,6 +319,7 @@ module lsq_bench #(
     logic        committed;
     logic        busy;
     logic        answered;
+    logic        result;  // LR, SC or AMO answered on the late port
     logic        exc;
   } store_t;
 
@@ -372,9 +393,9 @@ module lsq_bench #(
   st_fl_t                    st_fl              [$];
   flush_req_t                flush_q            [$];
   logic                      err_next;
-  logic       [         2:0] ntf_prev_valid;
-  logic       [3*LINE_W-1:0] ntf_prev_line;
-  logic       [         5:0] ntf_prev_mask;
+  logic       [         3:0] ntf_prev_valid;
+  logic       [4*LINE_W-1:0] ntf_prev_line;
+  logic       [         7:0] ntf_prev_mask;
   logic       [        37:0] line_base          [3];
   int                        cyc;
 
@@ -582,7 +603,7 @@ module lsq_bench #(
     last_csb       = 0;
     csb_stalled    = -1;
     err_next       = 1'b0;
-    ntf_prev_valid = 3'b000;
+    ntf_prev_valid = 4'b0000;
     ntf_prev_line  = '0;
     ntf_prev_mask  = '0;
     rsp_q.delete();
@@ -634,13 +655,14 @@ module lsq_bench #(
     late_kind           = 1'b0;
     late_thread         = 1'b0;
     late_lq_idx         = '0;
+    late_sq_idx         = '0;
     st_tlb_hit_s2       = 1'b0;
     st_tlb_pa_s2        = '0;
     st_tlb_exc_s2       = 1'b0;
     st_tlb_exc_cause_s2 = '0;
     csb_cmt_ready       = 1'b0;
     csb_thread_busy     = 2'b00;
-    ntf_valid           = 3'b000;
+    ntf_valid           = 4'b0000;
     ntf_line            = '0;
     ntf_thread_mask     = '0;
   endtask
@@ -875,11 +897,19 @@ module lsq_bench #(
       late_lq_idx = lq[late_q[pick].thread][i].idx[LQ_IDX_W-1:0];
       break;
     end
-    if (!late_valid && chance(3)) begin
-      late_valid  = 1'b1;
-      late_kind   = LW_LATE_ATOMIC;
-      late_thread = rnd(2);
-      late_lq_idx = rnd(LQ_ENTRIES);
+    if (!late_valid && chance(10)) begin
+      int t;
+      int k;
+      t = rnd(2);
+      k = first_uncommitted(t);
+      if (k >= 0 && k < sq[t].size() && sq[t][k].op != LW_SOP_STORE && sq[t][k].op != LW_SOP_FENCE &&
+          sq[t][k].answered && !sq[t][k].exc && !sq[t][k].busy && !sq[t][k].result) begin
+        late_valid  = 1'b1;
+        late_kind   = LW_LATE_ATOMIC;
+        late_thread = t[0];
+        late_lq_idx = rnd(LQ_ENTRIES);
+        late_sq_idx = sq[t][k].idx[SQ_IDX_W-1:0];
+      end
     end
   endtask
 
@@ -937,10 +967,10 @@ module lsq_bench #(
       rec.tlb_hit   = chance(88);
       rec.tlb_exc   = chance(5);
       rec.tlb_cause = chance(50) ? LW_EXC_PAGE : LW_EXC_ACCESS;
-      if (sq[t][i].op != LW_SOP_STORE) begin
+      if (sq[t][i].op != LW_SOP_STORE && (int'(rec.pa[5:0]) % bytes_of(sq[t][i].size)) != 0) begin
         rec.kind  = LW_SRSP_EXC;
-        rec.cause = LW_EXC_ACCESS;
-      end else if (int'(rec.pa[5:0]) + bytes_of(sq[t][i].size) > 64) begin
+        rec.cause = LW_EXC_MISALIGN;
+      end else if (sq[t][i].op == LW_SOP_STORE && int'(rec.pa[5:0]) + bytes_of(sq[t][i].size) > 64) begin
         rec.kind  = LW_SRSP_EXC;
         rec.cause = LW_EXC_MISALIGN;
       end else if (rec.tlb_exc) begin
@@ -1041,7 +1071,7 @@ module lsq_bench #(
             break;
           end
           if (sq[t][si].op == LW_SOP_STORE && !sq[t][si].known) break;
-          if (sq[t][si].op != LW_SOP_STORE && sq[t][si].op != LW_SOP_FENCE && !sq[t][si].answered)
+          if (sq[t][si].op != LW_SOP_STORE && sq[t][si].op != LW_SOP_FENCE && !sq[t][si].result)
             break;
           cmt_st_valid  = 1'b1;
           cmt_st_thread = t[0];
@@ -1057,7 +1087,7 @@ module lsq_bench #(
   task automatic drive_misc();
     csb_cmt_ready = chance(k_csb_ready);
     if (chance(20)) csb_thread_busy = {chance(k_busy), chance(k_busy)};
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < 4; n++) begin
       if (chance(k_ntf)) begin
         ntf_valid[n]               = 1'b1;
         ntf_line[n*LINE_W+:LINE_W] = line_base[rnd(3)];
@@ -1201,11 +1231,26 @@ module lsq_bench #(
     if (st_iss_rec >= 0) begin
       int t;
       t = st_fl[st_iss_rec].thread;
-      if (st_tlb_req_s1 !== (sq[t][find_st(t, st_fl[st_iss_rec].seq)].op == LW_SOP_STORE))
-        fail("st_tlb_req_s1 wrong for an issued store");
+      if (st_tlb_req_s1 !== 1'b1) fail("st_tlb_req_s1 low for an issued store or atomic");
+      if (st_tlb_load_s1 !== (sq[t][find_st(t, st_fl[st_iss_rec].seq)].op == LW_SOP_LR))
+        fail("st_tlb_load_s1 wrong for an issued store or atomic");
       if (st_tlb_req_s1 && (st_tlb_va_s1 !== st_iss_va || st_tlb_thread_s1 !== st_iss_thread))
         fail($sformatf("st_tlb_va_s1 is %h, expected %h", st_tlb_va_s1, st_iss_va));
     end else if (st_tlb_req_s1 !== 1'b0) fail("st_tlb_req_s1 without a store");
+    begin
+      int hand;
+      hand = -1;
+      for (int q = 0; q < st_fl.size(); q++) begin
+        int si;
+        if (st_fl[q].rsp_cyc != cyc + 1 || st_fl[q].killed || st_fl[q].kind != LW_SRSP_DONE) continue;
+        si = find_st(st_fl[q].thread, st_fl[q].seq);
+        if (si >= 0 && sq[st_fl[q].thread][si].op != LW_SOP_STORE) hand = q;
+      end
+      if (amo_valid !== (hand >= 0)) fail($sformatf("amo_valid is %b, expected %b", amo_valid, hand >= 0));
+      if (hand >= 0 && (amo_thread !== st_fl[hand].thread[0] || amo_sq_idx !== st_fl[hand].idx[SQ_IDX_W-1:0] ||
+                        amo_pa !== st_fl[hand].pa || amo_data !== st_fl[hand].data))
+        fail("atomic hand-off fields wrong");
+    end
     begin
       int due;
       due = -1;
@@ -1252,7 +1297,7 @@ module lsq_bench #(
       i                = find_st_idx(t, cmt_st_sq_idx);
       barrier          = i >= 0 && sq[t][i].op != LW_SOP_STORE;
       drained          = !has_committed(t) && !csb_thread_busy[t];
-      exp_cmt_st_ready = !barrier || drained;
+      exp_cmt_st_ready = !barrier || (drained && (sq[t][i].op == LW_SOP_FENCE || sq[t][i].result));
       if (cmt_st_valid && cmt_st_ready !== exp_cmt_st_ready)
         fail($sformatf("cmt_st_ready is %b, expected %b", cmt_st_ready, exp_cmt_st_ready));
       if (cmt_st_valid && barrier && sq[t][i].op == LW_SOP_FENCE) begin
@@ -1394,7 +1439,7 @@ module lsq_bench #(
         found = 0;
         for (int k = 0; k < sq[t].size(); k++) begin
           if (sq[t][k].num >= lq[t][li].st_before) continue;
-          if (sq[t][k].op != LW_SOP_STORE && !sq[t][k].committed) exp_rep[p] = 1'b1;
+          if (sq[t][k].op != LW_SOP_STORE && !sq[t][k].committed && !sq[t][k].result) exp_rep[p] = 1'b1;
           if (sq[t][k].op == LW_SOP_STORE && sq[t][k].known && overlap(
                   s2[p].pa, s2[p].size, sq[t][k].pa, sq[t][k].size
               )) begin
@@ -1435,7 +1480,8 @@ module lsq_bench #(
           st_fl[q].killed = 1'b1;
           continue;
         end
-        if (st_fl[q].kind == LW_SRSP_DONE) begin
+        // An atomic holds its younger loads with order replays, so only a store searches.
+        if (st_fl[q].kind == LW_SRSP_DONE && sq[t][si].op == LW_SOP_STORE) begin
           for (int i = 0; i < lq[t].size(); i++) begin
             if (lq[t][i].num < sq[t][si].ld_before) continue;
             if (lq[t][i].state == LD_IDLE && !in_s2[t][i]) continue;
@@ -1462,7 +1508,7 @@ module lsq_bench #(
         if (!older_unperf) continue;
         hit_now  = 1'b0;
         hit_prev = 1'b0;
-        for (int n = 0; n < 3; n++) begin
+        for (int n = 0; n < 4; n++) begin
           if (ntf_valid[n] && ntf_thread_mask[2*n+t] && ntf_line[n*LINE_W+:LINE_W] == eff_pa[t][i][43:6])
             hit_now = 1'b1;
           if (ntf_prev_valid[n] && ntf_prev_mask[2*n+t] && ntf_prev_line[n*LINE_W+:LINE_W] == eff_pa[t][i][43:6])
@@ -1508,6 +1554,11 @@ module lsq_bench #(
           end
         endcase
       end
+    end
+    if (late_valid && late_kind == LW_LATE_ATOMIC) begin
+      int si;
+      si = find_st_idx(late_thread, late_sq_idx);
+      if (si >= 0) sq[late_thread][si].result = 1'b1;
     end
     if (late_valid && late_kind == LW_LATE_LOAD) begin
       int t;
@@ -1677,6 +1728,7 @@ module lsq_bench #(
           st.committed = 1'b0;
           st.busy      = 1'b0;
           st.answered  = 1'b0;
+          st.result    = 1'b0;
           st.exc       = 1'b0;
           sq[t].push_back(st);
           rob_next[t] = disp_st_rob + 1;

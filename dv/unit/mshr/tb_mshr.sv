@@ -220,6 +220,7 @@ module tb_mshr;
       .late_lq_idx      (late_lq_idx),
       .late_sq_idx      (late_sq_idx),
       .late_data        (late_data),
+      .late_hold        (1'b0),
       .flush_valid      (flush_valid),
       .flush_thread     (flush_thread),
       .flush_rob        (flush_rob),

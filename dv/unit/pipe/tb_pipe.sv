@@ -178,6 +178,9 @@ module tb_pipe;
         .hit_valid_s3    (hit_valid_s3[p]),
         .hit_set_s3      (hit_set_s3[p*SET_W+:SET_W]),
         .hit_way_s3      (hit_way_s3[3*p+:3]),
+        .lock_valid      (1'b0),
+        .lock_set        ('0),
+        .lock_way        (3'd0),
         .err_core_if     (err_core_if[p])
     );
   end
