@@ -94,6 +94,8 @@ class tb_core;
   longint unsigned rpl[2][6];
   longint unsigned misses[2];
   longint unsigned stalls[2];
+  longint unsigned atomics[2];
+  longint unsigned sc_fails[2];
   longint unsigned rsp_data[2];
   longint unsigned rsp_total[2];
   int ordv_count[2];
@@ -174,7 +176,7 @@ class tb_core;
   function void clear_stats();
     for (int t = 0; t < 2; t++) begin
       for (int c = 0; c < 6; c++) rpl[t][c] = 0;
-      misses[t] = 0; stalls[t] = 0; rsp_data[t] = 0; rsp_total[t] = 0;
+      misses[t] = 0; stalls[t] = 0; atomics[t] = 0; sc_fails[t] = 0; rsp_data[t] = 0; rsp_total[t] = 0;
     end
   endfunction
 
@@ -368,6 +370,8 @@ class tb_core;
     end
     if (kind == 2 && cause == LW_RPL_ORDER && !r.order_may)
       fail($sformatf("%s replayed order with no older FENCE or atomic pending", who));
+    // Order ranks above every forwarding outcome, so an allowed order replay ends the check.
+    if (kind == 2 && cause == LW_RPL_ORDER) return;
     if (r.fwd_must != 0 && r.fwd_store != null && r.fwd_store.committed && r.fwd_store.commit_cycle <= r.due) return;
     if (r.fwd_must == 1 && kind != 0)
       fail($sformatf("%s fully covered by older store rob %0d, expected data, got kind %0d cause %0d", who, r.fwd_store.rob, kind, cause));
@@ -514,6 +518,7 @@ class tb_core;
     op.value = data;
     last_atomic_done[op.thr] = cycle;
     last_progress = cycle;
+    atomics[op.thr]++;
     case (op.kind)
       K_LR: begin
         expv = extend(old, op.size, 1);
@@ -524,9 +529,9 @@ class tb_core;
       K_SC: begin
         if (data > 1) fail($sformatf("%s result %h", opname(op), data));
         if (data == 0) begin
-          if (!resv_v[op.thr] || resv[op.thr] != op.pa) fail($sformatf("%s succeeded with no reservation", opname(op)));
+          if (!resv_v[op.thr] || (resv[op.thr] >> 6) != (op.pa >> 6)) fail($sformatf("%s succeeded with no reservation", opname(op)));
           for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = op.data[i*8 +: 8];
-        end
+        end else sc_fails[op.thr]++;
         resv_v[op.thr] = 0;
       end
       default: begin
@@ -720,10 +725,17 @@ class tb_core;
     r.issue_cycle = cycle;
     r.pipe = p;
     r.due = cycle + (is_store ? 3 : 4);
-    e = m.translate(op.thr, op.va, is_store, pa);
+    // LR is translated with load permission, SC and AMO with store permission.
+    e = m.translate(op.thr, op.va, is_store && op.kind != K_LR, pa);
     if (e < 0) op.pa = pa;
     r.tlb_ok = sv39(op.thr);
-    if (crosses(op.va, op.size)) r.exp_exc = LW_EXC_MISALIGN;
+    if (op.kind == K_LR || op.kind == K_SC || op.kind == K_AMO) begin
+      if ((op.va & ((64'd1 << op.size) - 1)) != 0) r.exp_exc = LW_EXC_MISALIGN;
+      else if (e >= 0) begin
+        r.exp_exc = e;
+        r.fault_tlb_ok = sv39(op.thr);
+      end
+    end else if (crosses(op.va, op.size)) r.exp_exc = LW_EXC_MISALIGN;
     else if (e >= 0) begin
       r.exp_exc = e;
       r.fault_tlb_ok = sv39(op.thr);

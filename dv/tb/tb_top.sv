@@ -717,6 +717,8 @@ module tb_top;
         csr_read(base + 8 * k, v);
         if (k <= LW_CNT_RPL_BUSY) expv = core.rpl[t][k - LW_CNT_RPL_TLB];
         else if (k == LW_CNT_MISSES) expv = core.misses[t];
+        else if (k == LW_CNT_ATOMICS) expv = core.atomics[t];
+        else if (k == LW_CNT_SC_FAIL) expv = core.sc_fails[t];
         else expv = core.stalls[t];
         if (v != expv) $fatal(1, "thread %0d counter %0d reads %0d, the model counted %0d", t, k, v, expv);
       end
