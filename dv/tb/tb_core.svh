@@ -531,6 +531,7 @@ class tb_core;
         if (data == 0) begin
           if (!resv_v[op.thr] || (resv[op.thr] >> 6) != (op.pa >> 6)) fail($sformatf("%s succeeded with no reservation", opname(op)));
           for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = op.data[i*8 +: 8];
+          note_atomic_write(op);
         end else sc_fails[op.thr]++;
         resv_v[op.thr] = 0;
       end
@@ -551,8 +552,17 @@ class tb_core;
           default:     nv = (extend(old, op.size, 0) > extend(op.data, op.size, 0)) ? a : b;
         endcase
         for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = nv[i*8 +: 8];
+        note_atomic_write(op);
       end
     endcase
+  endfunction
+
+  // An SC or AMO write is the thread's last store to its bytes for the final image check.
+  function void note_atomic_write(tb_op op);
+    for (int i = 0; i < op.nbytes(); i++) begin
+      if (op.thr) m.last1[op.pa + longint'(i)] = m.mem[op.pa + longint'(i)];
+      else m.last0[op.pa + longint'(i)] = m.mem[op.pa + longint'(i)];
+    end
   endfunction
 
   // ORDER VIOLATIONS
