@@ -1241,6 +1241,240 @@ task automatic t_tlb_sv39();
 endtask
 
 // TEST TABLE
+// ATOMICS
+task automatic wait_atomic(tb_op op, int limit = 5000);
+  int start;
+  start = cyc;
+  while (!op.atomic_done && !op.excepted) begin
+    @(negedge clk);
+    if (cyc - start > limit) $fatal(1, "%s not answered in %0d cycles", core.opname(op), limit);
+  end
+endtask
+
+task automatic expect_sc(tb_op op, longint unsigned expv, string what);
+  wait_atomic(op);
+  if (op.excepted || op.value != expv)
+    $fatal(1, "%s: %s answered %0d, expected %0d", what, core.opname(op), op.value, expv);
+endtask
+
+task automatic t_lrsc_basic();
+  longint unsigned x;
+  tb_op lr, sc;
+  x = priv_base(0) + 64'h42_0000;
+  make_dirty(0, x, 64'h10);
+
+  // success, W and D
+  lr = atomic(0, K_LR, x, 3, 0);
+  sc = atomic(0, K_SC, x, 3, 64'h11);
+  expect_sc(sc, 0, "lrsc_basic");
+  lr = atomic(0, K_LR, x + 8, 2, 0);
+  sc = atomic(0, K_SC, x + 12, 2, 64'h12);
+  expect_sc(sc, 0, "lrsc_basic, SC to another word of the reserved line");
+
+  // failure without a reservation, and after an SC
+  sc = atomic(0, K_SC, x, 3, 64'h13);
+  expect_sc(sc, 1, "lrsc_basic, SC after an SC");
+  lr = atomic(0, K_LR, x, 3, 0);
+  sc = atomic(0, K_SC, x + 64, 3, 64'h14);
+  expect_sc(sc, 1, "lrsc_basic, SC to another line");
+  sc = atomic(0, K_SC, x, 3, 64'h15);
+  expect_sc(sc, 1, "lrsc_basic, SC after a failed SC");
+  wait_core_idle("lrsc basic");
+  $display("lrsc_basic: LR/SC pairs succeed, SC without a reservation fails");
+endtask
+
+task automatic t_lrsc_other_store();
+  longint unsigned x;
+  tb_op lr, sc;
+  x = SHARE_BASE + 64'h42_0000;
+  make_dirty(0, x, 64'h20);
+  lr = atomic(0, K_LR, x, 3, 0);
+  wait_atomic(lr);
+  void'(st(1, x + 40, 1, 64'h5a5a));
+  void'(fence(1));
+  wait_core_idle("other thread's store");
+  sc = atomic(0, K_SC, x, 3, 64'h21);
+  expect_sc(sc, 1, "lrsc_other_store");
+
+  // the other thread's AMO clears it too
+  lr = atomic(0, K_LR, x, 3, 0);
+  wait_atomic(lr);
+  void'(atomic(1, K_AMO, x + 16, 3, 64'h1, LW_AMO_ADD));
+  wait_core_idle("other thread's AMO");
+  sc = atomic(0, K_SC, x, 3, 64'h22);
+  expect_sc(sc, 1, "lrsc_other_store, after an AMO of the other thread");
+
+  // a load of the other thread does not
+  lr = atomic(0, K_LR, x, 3, 0);
+  wait_atomic(lr);
+  void'(ld(1, x + 16, 3));
+  wait_core_idle("other thread's load");
+  sc = atomic(0, K_SC, x, 3, 64'h23);
+  expect_sc(sc, 0, "lrsc_other_store, after a load of the other thread");
+  $display("lrsc_other_store: the other thread's store and AMO clear the reservation, its load does not");
+endtask
+
+task automatic t_lrsc_probe();
+  longint unsigned x, y;
+  tb_probe p;
+  tb_op lr, sc;
+  int free_time, held_time;
+  x = priv_base(0) + 64'h43_0000;
+  y = priv_base(0) + 64'h43_0040;
+  make_dirty(0, x, 64'h30);
+  make_dirty(0, y, 64'h31);
+
+  // answer time of a probe to an M line that nothing holds
+  p = l2.push_probe(line_of(y), LW_PRB_TOS, LW_REL_PACKD, -1, 3);
+  wait_probe(p);
+  free_time = p.answer_cycle - p.sent_cycle;
+
+  // the same probe while an LR holds the line
+  lr = atomic(0, K_LR, x, 3, 0);
+  wait_atomic(lr);
+  p = l2.push_probe(line_of(x), LW_PRB_TOS, LW_REL_PACKD, -1, 3);
+  wait_probe(p);
+  held_time = p.answer_cycle - p.sent_cycle;
+  sc = atomic(0, K_SC, x, 3, 64'h32);
+  expect_sc(sc, 1, "lrsc_probe, SC after the probe");
+  $display("lrsc_probe: probe answered in %0d cycles on a held line, %0d on a free one", held_time, free_time);
+  if (held_time > LW_PRB_WAIT_MAX + free_time)
+    $fatal(1, "lrsc_probe: probe on a held line answered in %0d cycles, bound %0d", held_time, LW_PRB_WAIT_MAX + free_time);
+  if (held_time < free_time + 8)
+    $fatal(1, "lrsc_probe: probe on a held line answered in %0d cycles, it did not wait for the hold", held_time);
+
+  // toN as well, on an SC that comes while the probe waits: the SC may still succeed
+  lr = atomic(0, K_LR, y, 3, 0);
+  wait_atomic(lr);
+  p = l2.push_probe(line_of(y), LW_PRB_TON, LW_REL_PACKD, 0, 3);
+  sc = atomic(0, K_SC, y, 3, 64'h33);
+  wait_atomic(sc);
+  wait_probe(p);
+  wait_core_idle("probe toN");
+  $display("lrsc_probe: SC racing a toN probe answered %0d", sc.value);
+endtask
+
+task automatic t_lrsc_evict_refill();
+  longint unsigned x;
+  tb_op lr, sc;
+  x = set_line(priv_base(0) + 64'h44_0000, 21, 0);
+  make_dirty(0, x, 64'h40);
+  lr = atomic(0, K_LR, x, 3, 0);
+  wait_atomic(lr);
+  for (int i = 0; i < 20; i++) void'(ld(1, set_line(priv_base(1) + 64'h44_0000, 21, i), 3));
+  wait_core_idle("other thread's refills");
+  wait_l2_quiet(8);
+  if (!l2.rel_data_count.exists(line_of(x))) $fatal(1, "lrsc_evict_refill: the reserved line was not evicted");
+  sc = atomic(0, K_SC, x, 3, 64'h41);
+  expect_sc(sc, 1, "lrsc_evict_refill");
+  $display("lrsc_evict_refill: eviction by the other thread's refills cleared the reservation");
+endtask
+
+task automatic t_amo_all();
+  int n;
+  n = 0;
+  for (int where = 0; where < 3; where++) begin
+    for (int f = 0; f < 9; f++) begin
+      for (int sz = 2; sz < 4; sz++) begin
+        longint unsigned x, a;
+        tb_op op;
+        x = priv_base(0) + 64'h45_0000 + longint'(where * 4096 + f * 128 + (sz - 2) * 64);
+        a = x + longint'(8 * (n % 8)) + ((sz == 2 && n % 2 == 1) ? 4 : 0);
+        case (where)
+          0: make_dirty(0, a, rnd64());
+          1: begin
+            l2.force_param[line_of(x)] = 1;
+            warm_lines(0, '{x});
+          end
+          default: ;
+        endcase
+        op = atomic(0, K_AMO, a, sz, rnd64(), f);
+        wait_atomic(op);
+        if (op.excepted) $fatal(1, "amo_all: %s took an exception", core.opname(op));
+        if (where == 1 && l2.last_acq_op[line_of(x)] != LW_ACQ_UPGRADE)
+          $fatal(1, "amo_all: AMO on an S line sent op %0d, expected Upgrade", l2.last_acq_op[line_of(x)]);
+        if (where == 2 && l2.last_acq_op[line_of(x)] != LW_ACQ_GETM)
+          $fatal(1, "amo_all: AMO on a missing line sent op %0d, expected GetM", l2.last_acq_op[line_of(x)]);
+        n++;
+      end
+    end
+  end
+  wait_core_idle("amo all");
+  $display("amo_all: %0d AMOs, every function and size on hits, S lines and misses", n);
+endtask
+
+// The other thread keeps a one-byte store to the upper half of the word in its
+// store buffer while the AMO updates the lower half. Both must survive.
+task automatic t_amo_partial_drain();
+  for (int it = 0; it < 48; it++) begin
+    longint unsigned w;
+    w = SHARE_BASE + 64'h46_0000 + longint'(it) * 64 + longint'(8 * (it % 8));
+    make_dirty(0, w, 64'h0101_0101_0101_0101);
+    void'(st(1, w + 4 + longint'(it % 4), 0, longint'(it)));
+    repeat (it % 6) @(negedge clk);
+    void'(atomic(0, K_AMO, w, 2, 64'h10, LW_AMO_ADD));
+    wait_core_idle("amo beside a partial drain");
+  end
+  $display("amo_partial_drain: 48 AMOs beside the other thread's partial-word drains");
+endtask
+
+// Both threads count on one word with LR/SC while the L2 probes the line.
+task automatic t_lrsc_spin_probe();
+  longint unsigned x;
+  int done[2];
+  int tries[2];
+  int start, probes;
+  bit stop;
+  tb_op r;
+  x = SHARE_BASE + 64'h47_0000;
+  make_dirty(0, x, 0);
+  start = cyc;
+  stop = 0;
+  probes = 0;
+  fork
+    for (int t = 0; t < 2; t++) begin
+      automatic int th = t;
+      fork
+        begin
+          done[th] = 0;
+          tries[th] = 0;
+          while (done[th] < 32) begin
+            tb_op lr, sc;
+            lr = atomic(th, K_LR, x, 3, 0);
+            wait_atomic(lr, 20000);
+            sc = atomic(th, K_SC, x, 3, lr.value + 1);
+            wait_atomic(sc, 20000);
+            tries[th]++;
+            if (sc.value == 0) done[th]++;
+          end
+        end
+      join_none
+    end
+    begin
+      while (!stop) begin
+        tb_probe p;
+        repeat (40 + rnd(80)) @(negedge clk);
+        if (stop) break;
+        p = l2.push_probe(line_of(x), rnd(2) ? LW_PRB_TON : LW_PRB_TOS, -1, -1, 3);
+        wait_probe(p, 2000);
+        probes++;
+      end
+    end
+  join_none
+  while (done[0] < 32 || done[1] < 32) begin
+    @(negedge clk);
+    if (cyc - start > 200000) $fatal(1, "lrsc_spin_probe: %0d and %0d increments after %0d cycles", done[0], done[1], cyc - start);
+  end
+  stop = 1;
+  wait fork;
+  wait_core_idle("spin");
+  r = ld(0, x, 3);
+  wait_core_idle("final count");
+  $display("lrsc_spin_probe: 64 increments in %0d cycles, %0d and %0d tries, %0d probes, count %0d",
+           cyc - start, tries[0], tries[1], probes, r.value);
+  if (r.value != 64) $fatal(1, "lrsc_spin_probe: counter reads %0d, expected 64", r.value);
+endtask
+
 task automatic run_test(string name);
   bit counters;
   counters = 0;
@@ -1278,6 +1512,13 @@ task automatic run_test(string name);
     "isolation":                   t_isolation();
     "grant_fairness":              t_grant_fairness();
     "tlb_sv39":                    t_tlb_sv39();
+    "lrsc_basic":                  t_lrsc_basic();
+    "lrsc_other_store":            t_lrsc_other_store();
+    "lrsc_probe":                  t_lrsc_probe();
+    "lrsc_evict_refill":           t_lrsc_evict_refill();
+    "lrsc_spin_probe":             t_lrsc_spin_probe();
+    "amo_all":                     t_amo_all();
+    "amo_partial_drain":           t_amo_partial_drain();
     "random_s1":                   random_run(1);
     "random_s2":                   random_run(2);
     "random_s3":                   random_run(3);
