@@ -134,15 +134,12 @@ module lw_amo #(
   integer p;
 
   // AMO FUNCTION OF EVERY SQ ENTRY
-  reg  [       3:0] func_q   [0:2*SQ_ENTRIES-1];
-  wire [SQ_IDX_W:0] disp_ent = disp_st_thread ? SQ_ENTRIES[SQ_IDX_W:0] + {1'b0, disp_st_sq_idx} :
-                                                {1'b0, disp_st_sq_idx};
-  wire [SQ_IDX_W:0] iss_ent = iss_thread ? SQ_ENTRIES[SQ_IDX_W:0] + {1'b0, iss_sq_idx} :
-                                           {1'b0, iss_sq_idx};
+  // Indexed by thread and SQ index, so a few slots past SQ_ENTRIES stay unused.
+  reg  [3:0] func_q[0:(2<<SQ_IDX_W)-1];
 
   always @(posedge clk) begin
     if (disp_st_valid && disp_st_ready) begin
-      func_q[disp_ent] <= disp_st_amo_func;
+      func_q[{disp_st_thread, disp_st_sq_idx}] <= disp_st_amo_func;
     end
   end
 
@@ -404,7 +401,7 @@ module lw_amo #(
       pend_idx_q[iss_thread]  <= iss_sq_idx;
       pend_rob_q[iss_thread]  <= iss_rob;
       pend_op_q[iss_thread]   <= iss_op;
-      pend_func_q[iss_thread] <= func_q[iss_ent];
+      pend_func_q[iss_thread] <= func_q[{iss_thread, iss_sq_idx}];
       pend_size_q[iss_thread] <= iss_size;
       pend_pa_q[iss_thread]   <= iss_pa;
       pend_data_q[iss_thread] <= iss_data;

@@ -134,8 +134,8 @@ module lw_array #(
         wire    [ REQS-1:0] req;
         wire    [ REQS-1:0] pick;
         wire    [ REQS-1:0] gnt;
-        wire                use_bg;
-        reg     [      2:0] bg_sel;
+        reg                 bg_we;
+        reg     [     63:0] bg_word;
         reg     [      1:0] way_sel;
         reg     [SET_W-1:0] set_sel;
         reg     [      7:0] addr;
@@ -162,10 +162,11 @@ module lw_array #(
         assign pipe1_pick[M]         = req[0] & pick[1];
         assign gnt                   = revoke[M] ? {REQS{1'b0}} : pick;
         assign arb_gnt[M*REQS+:REQS] = gnt;
-        assign use_bg                = |gnt[REQS-1:2];
 
+        // The grant is one-hot, so the background write lanes are ORed.
         always @(*) begin
-          bg_sel  = 3'd0;
+          bg_we   = 1'b0;
+          bg_word = 64'd0;
           way_sel = bank_way_s2[1:0];
           set_sel = bank_set_s2[0+:SET_W];
           if (gnt[1]) begin
@@ -174,7 +175,8 @@ module lw_array #(
           end
           for (k = 0; k < LW_BG_CLIENTS; k = k + 1) begin
             if (gnt[2+k]) begin
-              bg_sel  = k[2:0];
+              bg_we   = bg_we | bg_write[k];
+              bg_word = bg_word | bg_wdata[512*k+64*b+:64];
               way_sel = bg_way[3*k+:2];
               set_sel = bg_set[k*SET_W+:SET_W];
             end
@@ -190,9 +192,9 @@ module lw_array #(
         lw_sram_1p u_sram (
             .clk  (clk),
             .ce   (|gnt),
-            .we   (use_bg & bg_write[bg_sel]),
+            .we   (bg_we),
             .addr (addr),
-            .wdata(bg_wdata[512*bg_sel+64*b+:64]),
+            .wdata(bg_word),
             .rdata(macro_rdata[64*M+:64])
         );
       end
