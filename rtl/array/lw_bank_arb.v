@@ -48,7 +48,7 @@ module lw_bank_arb #(
   always @(*) begin
     cont[1:0] = req[1:0];
     for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin
-      cont[2+c] = req[2+c] & (~load_claim | (age_q[c] >= AGE_MAX)) & ~prio;
+      cont[2+c] = req[2+c] & (~load_claim | (age_q[c] >= AGE_MAX));
     end
   end
 
