@@ -60,8 +60,11 @@ covers it. A test marked "planned" does not exist yet.
      - Both threads spin on an LR/SC lock. Their LR holds overlap, and a probe from
        the lock owner is never served.
      - High (deadlock)
-     - No LR hold is granted or renewed while a probe waits for the line.
-     - Planned with the atomics unit
+     - No LR hold is granted or renewed while a probe waits for the line. The
+       holder's SC may still lock the line and ends the hold, and other locks wait
+       for the probe, so a probe waits for at most one hold and one lock.
+     - ``lrsc_spin_probe``, ``lrsc_probe``, ``tb_amo``, probe wait and hold
+       assertions in ``lw_amo_checker``
    * - 7
      - A wrong-path load starts a walk for page P. The thread writes a new PTE and runs
        SFENCE.VMA, which finds no entry. The old walk returns and installs the stale
@@ -129,7 +132,8 @@ covers it. A test marked "planned" does not exist yet.
      - High (data loss)
      - A drain keeps its pin from lookup to its last write. An atomic may lock a line
        only while no drain holds a pin on it, and no drain starts on a locked line.
-     - Planned with the atomics unit
+     - ``amo_partial_drain``, lock and pin exclusion assertion in
+       ``lw_amo_checker``
    * - 16
      - The SQ of thread 0 is full. A FENCE in the store slot stalls while a younger
        load in the same cycle is accepted. The load issues with no FENCE in the SQ and

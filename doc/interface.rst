@@ -271,13 +271,18 @@ AMO          the old value of the word, W sign-extended. Memory gets the operati
              compare signed, MINU and MAXU unsigned, at the operation's size.
 ============ ============================================================================
 
+An AMO function value above 8 is performed as SWAP. When both threads have an atomic
+ready to execute, they take turns.
+
 Reservations
 ~~~~~~~~~~~~
 
 Each thread has one reservation, on a 64-byte line. LR sets it on its line. SC
 succeeds only when the thread's reservation is valid, names the SC's line, and the
 line is still held in M. Every SC clears the reservation of its thread, whether it
-succeeds or fails. The reservation is also cleared by:
+succeeds or fails. An SC that finds no valid reservation for its line, or finds the
+line missing or not in M, fails without acquiring the line. The reservation is also
+cleared by:
 
 * a probe of the line, toS or toN;
 * an eviction of the line, also one caused by the other thread's refill;
@@ -285,17 +290,23 @@ succeeds or fails. The reservation is also cleared by:
   an AMO).
 
 An LR holds its line against probes until the thread's next SC executes, or for 64
-cycles, whichever ends first. A hold is never granted or renewed while a probe waits
-for that line, so a probe waits for at most one hold.
+cycles, whichever ends first. The 64 cycles count from the cycle the reservation is
+set, and the SC ends the hold when it answers. A hold is never granted or renewed
+while a probe waits for that line, so a probe waits for at most one hold. For these
+rules a probe waits for its line from the cycle the block takes it until its answer,
+and a probe to a line the block does not hold does not wait. An SC that executes
+during its thread's hold therefore loses its reservation only to a write by the other
+thread or to an eviction.
 
 Line lock
 ~~~~~~~~~
 
 An atomic locks its line from the read of the word to its write, at most 64 cycles.
-While the line is locked a probe to it waits, it is never chosen as a victim, and a
-load of either thread that hits it replays with cause busy. No lock starts on a line
-that a probe waits for. A probe therefore waits for at most one hold and one lock,
-128 cycles in all, before the block starts to answer it.
+An LR locks it for its read. While the line is locked a probe to it waits, it is
+never chosen as a victim, and a load of either thread that hits it replays with cause
+busy. No lock starts on a line that a probe waits for, except the lock of an SC whose
+thread holds the line, which ends that hold. A probe therefore waits for at most one
+hold and one lock, 128 cycles in all, before the block starts to answer it.
 
 Atomics of the two threads execute one at a time. An atomic and a drained store of the
 other thread to the same 8-byte word never mix bytes: each is performed whole, in some

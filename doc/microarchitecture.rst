@@ -109,7 +109,8 @@ Ordering notifications
 
 ``ntf_valid[s]`` with ``ntf_line`` and ``ntf_thread_mask`` tells the LQs that line
 ``ntf_line`` was taken away from (probe, eviction) or written by another hart (the
-other thread's drain). Source 0 is eviction, 1 is probe, 2 is drain. The LQ of every
+other thread's drain or atomic). Source 0 is eviction, 1 is probe, 2 is drain, 3 is
+atomic. The atomics unit reads the same wires to clear reservations. The LQ of every
 thread whose bit is set flags each load to that line that is issued or performed and
 has an older load that is not performed. The LQ applies a notification in the cycle it
 arrives and again in the next cycle, and in both cycles it also matches the loads in
@@ -136,17 +137,17 @@ Tags and MESI state are flops with these ports.
 
 * Pipe reads: ``tag_rd_s1`` with ``tag_set_s1`` registers the 8-way row for S2. These
   reads see the state before any write of the same cycle.
-* Maintenance lookups, client 0 probe and client 1 drain: ``mnt_req`` with set and
-  tag. One is granted a cycle (``mnt_gnt``, combinational), probe first. The result
-  (hit, way, state) is registered and valid in the next cycle on ``mnt_rsp_*``. It
-  reflects every tag and state write of the lookup cycle, so a victim chosen in the
-  lookup cycle is seen as a miss.
+* Maintenance lookups, client 0 probe, client 1 drain and client 2 atomic: ``mnt_req``
+  with set and tag. One is granted a cycle (``mnt_gnt``, combinational), in that
+  order. The result (hit, way, state) is registered and valid in the next cycle on
+  ``mnt_rsp_*``. It reflects every tag and state write of the lookup cycle, so a victim
+  chosen in the lookup cycle is seen as a miss.
 * Victim read: ``vic_set`` gives ``vic_tag_row`` and ``vic_state_row`` combinationally
   from the current flops.
 * Writes, all at the clock edge: ``inv`` (victim leaves the array, state I),
   ``inst`` (tag and state of an install or an Upgrade completion), ``stw[c]`` (state of
-  one way, client 0 probe downgrade, client 1 drain E to M). Units never write one way
-  in one cycle through two ports.
+  one way, client 0 probe downgrade, client 1 drain E to M, client 2 atomic E to M).
+  Units never write one way in one cycle through two ports.
 
 Each bank is two one-port 256x64 macros (ways 0 to 3 and ways 4 to 7) behind
 ``lw_sram_1p``. The arbiter grants each macro to one requester a cycle.
@@ -155,15 +156,18 @@ Each bank is two one-port 256x64 macros (ways 0 to 3 and ways 4 to 7) behind
   load that crosses an 8-byte boundary), way and set. ``bank_gnt_s2`` is high when
   every requested macro was granted. The words come back on ``bank_data_s3`` (bank
   ``b`` in bits ``64b +: 64``).
-* Background clients 0 refill, 1 drain, 2 write-back read-out, 3 probe read-out:
-  ``bg_req`` with a bank mask, way, set, write flag and data. ``bg_gnt`` has a bit per
-  bank granted this cycle, and a client asks again for the rest. Read data for granted
-  banks arrives on ``bg_rdata`` in the next cycle. Writes are whole 8-byte words.
+* Background clients 0 refill, 1 drain, 2 write-back read-out, 3 probe read-out,
+  4 atomic: ``bg_req`` with a bank mask, way, set, write flag and data. ``bg_gnt`` has
+  a bit per bank granted this cycle, and a client asks again for the rest. Read data
+  for granted banks arrives on ``bg_rdata`` in the next cycle. Writes are whole 8-byte
+  words.
 
 Background requests first ask only for macros that no load in S2 has claimed in that
 cycle. A background request that has waited 8 cycles contends normally. Among
 contenders the arbiter goes round-robin, and no thread wins a contended macro twice in
-a row.
+a row. The atomic client is outside this order. It gets its macro in every cycle it
+asks, and the turn state of the others is left as it was. It asks twice per atomic
+(read and write of one word), so a lock never waits on the banks.
 
 MSHR file and load misses
 -------------------------
@@ -200,7 +204,9 @@ valid write-back buffer entry holds its line (``wbb_valid``, ``wbb_line``).
 frees. ``lw_evict`` never picks a reserved way.
 
 Grant beats arrive on ``gnt_*`` from the agent. The fill buffer takes them. Load
-targets are answered on the late port, one per cycle, as soon as their beat is there.
+targets are answered on the late port, one per cycle, as soon as their beat is there,
+except in a cycle where ``late_hold`` is high. The atomics unit raises it one cycle
+before its own answer, which then has the port alone.
 The install writes all 8 banks through background client 0, then the tag and state in
 one cycle through ``inst_*``, and touches the PLRU. GrantAck goes out through
 ``gack_*`` once the install is done and every target is answered, cancelled or done.
@@ -209,7 +215,9 @@ Store misses
 ------------
 
 The CSB asks for an MSHR with ``sm_req_*``: GetM for a line in I, or Upgrade with the
-way for a line in S. ``sm_req_ready`` accepts it. The MSHR file refuses a store miss
+way for a line in S. ``sm_req_ready`` accepts it. The atomics unit uses the same port
+through ``lw_amo_port``, which gives the drain's one-cycle offer priority and sets the
+top bit of the target index for the atomic. The MSHR file refuses a store miss
 while any MSHR holds the line. After the install, and after every load target of that
 MSHR is answered, ``sm_fill_*`` tells the CSB entry to write its bytes into the way.
 The CSB answers ``sm_done_*`` when the write is done, and only then may the MSHR send
@@ -228,20 +236,28 @@ background client 1, sets M through ``stw[1]``, notifies the other thread's LQ
 drain pins the way from the lookup result until the Upgrade is accepted, so a victim
 choice cannot take the S copy under it, except while the probe engine holds that way.
 
-The pin is held from the lookup to the last write of the entry. The atomics unit,
-which is not built yet, must lock a line only while no drain pin covers it, and a drain
-must not start on a locked line. Otherwise a partial-word read, merge and write by one
-thread can put back old bytes over the other thread's AMO result.
+The pin is held from the lookup to the last write of the entry. The atomics unit locks
+a line only while no drain pin covers its way, and the drain takes no new pin on a
+locked way. Otherwise a partial-word read, merge and write by one thread can put back
+old bytes over the other thread's AMO result.
+
+The drain's pin output includes a take decided in the same cycle, and the atomics unit
+decides its lock from that output. To avoid a combinational loop the drain checks the
+lock of the previous cycle before a lookup take. A lock decided in the current cycle
+was decided against no take. A store target (``sm_fill``) checks the current lock,
+waits while its way is locked, and other entries wait behind it. With registered pins
+the drain can check the current lock everywhere.
 
 Victim choice and write-back
 ----------------------------
 
 ``lw_evict`` keeps the tree PLRU bits of each set. It picks, from the live state read
-through ``vic_set``, a way inside the thread's way mask that is not reserved and not
-pinned (``pin_*``, client 0 drain, client 1 probe), preferring invalid ways, then the
-PLRU order. The chosen way leaves the array at once through ``inv_*``. A dirty (M)
-victim takes a write-back buffer entry, whose data is read out through background
-client 2. A thread is guaranteed ``min(MSHR_FLOOR, 4)`` entries and may hold at most
+through ``vic_set``, a way inside the thread's way mask that is not reserved, not
+pinned (``pin_*``, client 0 drain, client 1 probe) and not kept by the atomics unit
+(``lock_*``, its lock, or an S way from its lookup until the Upgrade is offered),
+preferring invalid ways, then the PLRU order. The chosen way leaves the array at once
+through ``inv_*``. A dirty (M) victim takes a write-back buffer entry, whose data is
+read out through background client 2. A thread is guaranteed ``min(MSHR_FLOOR, 4)`` entries and may hold at most
 ``WBB_THREAD_MAX``. Without an entry, ``vic_gnt`` stays low. Every eviction of a valid
 line notifies both LQs (source 0). The entry sends ReleaseData through ``rel_*`` and
 frees on ReleaseAck (``rack_*``).
@@ -255,11 +271,61 @@ probe answers and GrantAck. A two-beat message is never interleaved with another
 
 The probe engine takes one probe at a time. It looks the line up on maintenance
 client 0 and checks the write-back buffer through ``prb_chk_line``. A line in the
-array is pinned through ``pin_*`` and waits while the drain has the same way pinned.
-A line in M is read out through background client 3 and answered with ProbeAckData.
+array is pinned through ``pin_*`` and waits while the drain has the same way pinned,
+the atomics unit has it locked, or a thread's LR hold names the line. ``prb_busy_*``
+tells the atomics unit which line the engine works on, from the probe's acceptance to
+its answer. A line in M is read out through background client 3 and answered with ProbeAckData.
 The state is written through ``stw[0]`` (toS gives S, toN gives I), and both LQs are
 notified (source 1). A line in the write-back buffer waits for its read-out, then
 answers ProbeAckData from ``prb_wbb_data``. If the buffer has not sent its release,
 the probe drops it with ``prb_wbb_drop`` and the entry frees. If the release has been
 sent, the probe answers ProbeAck without data. A line in neither place is answered
 with ProbeAck. A message that the agent does not expect sets ``err_protocol``.
+
+Atomics
+-------
+
+``lw_amo`` executes LR, SC and AMO one at a time. The store pipe translates an atomic
+like a store (an LR with ``st_tlb_load_s1`` high, so the DTLB checks load permission),
+checks its alignment in S2, and hands a taken atomic over in S3 on ``amo_*``. The SQ
+does not keep the AMO function, so ``lw_amo`` records it per SQ entry at dispatch.
+Each thread has one slot for its issued atomic. The engine starts an atomic once its
+thread's ``st_drained`` is high and takes turns when both threads are ready.
+
+======== ================================================================================
+Step     Work
+======== ================================================================================
+Idle     Pick a thread. An SC without a valid reservation on its line answers 1 at once.
+Lookup   Look the line up on maintenance client 2.
+Result   M, or E for LR and AMO: lock the way if no drain pin covers it and no probe works
+         on the line, and set E to M through ``stw[2]``. Blocked: look up again. S or I:
+         an SC fails, LR and AMO ask for a store miss (Upgrade with the way, or GetM).
+Miss     Offer the store miss for one cycle. Refused: look up again.
+Fill     Wait for ``sm_fill``. The line is installed in M, and its GrantAck waits for Done.
+Relock   Lock the filled way under the same conditions.
+Read     Read the word's bank through background client 4.
+Data     Capture the word. An LR goes on to Unlock.
+Execute  Compute the new word and the result (``lw_amo_alu``).
+Write    Write the 8-byte word back.
+Unlock   Last locked cycle. LR sets the reservation, SC and AMO notify the other thread
+         (source 3).
+Done     ``sm_done`` for a filled line.
+Late     Raise ``late_hold``. The answer leaves on the late port in the next cycle.
+======== ================================================================================
+
+The lock is high from the decision cycle to Unlock, six cycles for an AMO or SC and four
+for an LR, because the atomic client always gets its bank. ``lw_amo_checker`` asserts
+the 64-cycle bound of the specification, the probe wait bound, the exclusion of lock
+and drain pin, and the store-miss and late-port handshakes. An S way is kept from
+victim choice from its lookup until the Upgrade is offered, like the drain's pin.
+
+``lw_amo_resv`` keeps each thread's reservation and hold. A notification of any source
+whose thread mask names the thread and whose line matches clears both. The hold is
+granted at the LR unless ``prb_busy_*`` names the line, and lasts 64 cycles or until
+the thread's SC answers. While a probe waits for a held line, only the holder's SC may
+lock it.
+
+The LSQ marks an atomic's SQ entry answered when its late answer passes. From then on
+the entry no longer holds younger loads with order replays, and its commit may be
+accepted. The load pipes compare the lock with the set and hit way in S2 and replay a
+hit on the locked way with cause busy in S3.

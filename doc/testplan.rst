@@ -62,6 +62,11 @@ each thread or a virtual core writes. It predicts or checks the following.
   committed, so the block has to report it. A committed load is checked again at commit.
 * Late answers. A load answered miss gets exactly one late answer, after its miss
   response, and none once it is flushed.
+* Atomics. An atomic is checked for alignment to its size first, then translated, LR
+  with load permission and SC and AMO with store permission. Its late answer must name
+  a taken atomic. An LR and an AMO must return the word, W sign-extended, whenever no
+  other writer touched it. An SC may succeed only on the line of the thread's last LR
+  with no SC between, and its write and an AMO's write update the image at the answer.
 * Order violations. A report must name an uncommitted load of the thread, at most once,
   and never after a flush. In ``st_ld_violation`` every report must also be explained by an
   older overlapping store that resolved after the load took its address.
@@ -181,6 +186,23 @@ grant_fairness               two identical miss streams, 45% to 55% of grant bea
 tlb_sv39                     Sv39 pages and a 2 MiB page, permission, A, U and PPN faults,
                              SFENCE.VMA with a walk in flight, kept fault forgotten, thread 1
                              not walked again
+lrsc_basic                   LR/SC pairs in D and W succeed, an SC to another word of the
+                             reserved line succeeds, an SC after an SC, to another line and
+                             after a failed SC answers 1
+lrsc_other_store             the other thread's drained store and AMO to the reserved line make
+                             the SC answer 1, its load of the line does not
+lrsc_probe                   a toS probe to a line held by an LR waits and is answered within
+                             128 cycles more than a probe to a free M line, the SC after it
+                             answers 1, and an SC that races a toN probe completes
+lrsc_evict_refill            20 refills of the other thread evict the reserved line (its
+                             ReleaseData is seen), then the SC answers 1
+lrsc_spin_probe              both threads add 32 each to one word with LR/SC while the L2
+                             probes the line every 40 to 120 cycles, the word reads 64, prints
+                             cycles, tries and probes, fails after 200,000 cycles
+amo_all                      the nine AMO functions in W and D on M lines, on S lines (Upgrade
+                             checked) and on missing lines (GetM checked)
+amo_partial_drain            48 AMO.ADD.W beside a one-byte store of the other thread to the
+                             other half of the word, the final image keeps both
 random_s1 .. random_s4       random sizes and alignments on both threads with back-pressure,
                              adding virtual-core writes and probes (s2), fences, S/E/M grants
                              and flushes (s3), atomics and way mask and floor changes (s4)
@@ -203,8 +225,12 @@ Not covered yet
 * No functional coverage is collected. Bank replays, way choice, MSHR floor and cap, the
   write-back buffer share and bank fairness are not observed directly, only through the
   isolation and fairness figures.
-* Atomics appear only in ``random_s4`` at a low rate. The SC after an eviction of its
-  reservation by the other thread's refill is not built.
+* Atomics appear in ``random_s4`` only, at 2% of operations and on the threads' own lines,
+  so the random tests never run an atomic on a line the other thread writes.
+* ``amo_partial_drain`` does not measure whether the AMO and the drain actually met on
+  the word. The lock and pin exclusion itself is asserted in every top-level test.
+* ``lrsc_spin_probe`` stops at a watchdog of 200,000 cycles. The specification states no
+  cycle bound for a spin of this size, only the per-probe wait of 128 cycles.
 * Ordering-hazard reports after probes and evictions are accepted whenever they name a
   live load. Whether a required report is missing is caught only through CoRR and stale
   values reaching commit.

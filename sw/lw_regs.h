@@ -24,7 +24,9 @@
 #define LW_CNT_RPL_BUSY          9u
 #define LW_CNT_MISSES            10u
 #define LW_CNT_DISP_STALL        11u
-#define LW_CNT_NUM               12u
+#define LW_CNT_ATOMICS           12u
+#define LW_CNT_SC_FAIL           13u
+#define LW_CNT_NUM               14u
 
 /* Occupancy counters are read-only. A write to any other counter clears it. */
 #define LW_CSR_CNT(thread, index) \
