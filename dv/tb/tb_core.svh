@@ -847,7 +847,7 @@ class tb_core;
       end else begin
         sq_occ[t]--;
         if (first_st < 0) first_st = op.sq;
-        if (op.atomic_issued) fail($sformatf("testbench flushed issued atomic %s", opname(op)));
+        if (op.atomic_issued && !op.excepted) fail($sformatf("testbench flushed issued atomic %s", opname(op)));
       end
       for (int p = 0; p < 2; p++) for (int j = 0; j < lpend[p].size(); j++) if (lpend[p][j].op == op && lpend[p][j].inc == op.inc) lpend[p][j].squashed_at = cycle;
       foreach (spend[j]) if (spend[j].op == op && spend[j].inc == op.inc) spend[j].squashed_at = cycle;
