@@ -203,6 +203,9 @@ amo_all                      the nine AMO functions in W and D on M lines, on S 
                              checked) and on missing lines (GetM checked)
 amo_partial_drain            48 AMO.ADD.W beside a one-byte store of the other thread to the
                              other half of the word, the final image keeps both
+amo_perm                     in Sv39, LR passes on a read-only page and on a page with D clear,
+                             SC and AMO take the page fault there, misalignment to the size
+                             wins over the fault
 random_s1 .. random_s4       random sizes and alignments on both threads with back-pressure,
                              adding virtual-core writes and probes (s2), fences, S/E/M grants
                              and flushes (s3), atomics and way mask and floor changes (s4)

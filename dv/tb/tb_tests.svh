@@ -1475,6 +1475,54 @@ task automatic t_lrsc_spin_probe();
   if (r.value != 64) $fatal(1, "lrsc_spin_probe: counter reads %0d, expected 64", r.value);
 endtask
 
+// Alignment and translation faults of atomics, in Sv39.
+task automatic expect_exc(tb_op op, int cause, string what);
+  int start;
+  start = cyc;
+  while (!op.excepted && !op.atomic_done) begin
+    @(negedge clk);
+    if (cyc - start > 5000) $fatal(1, "%s: %s not answered", what, core.opname(op));
+  end
+  if (!op.excepted || op.exc_cause != cause)
+    $fatal(1, "%s: %s excepted %0d cause %0d, expected cause %0d", what, core.opname(op), op.excepted, op.exc_cause, cause);
+endtask
+
+task automatic t_amo_perm();
+  longint unsigned va_base, pa_base;
+  tb_op op;
+  va_base = 64'h0000_0010_0000_0000;
+  pa_base = priv_base(0) + 64'hE0_0000;
+  model.satp_mode[0] = LW_SATP_SV39;
+  model.priv[0] = LW_PRIV_S;
+  model.asid[0] = 5;
+  model.map_page(0, va_base, pa_base >> 12, 8'b1100_0111);                    // D A - - - W R V
+  model.map_page(0, va_base + 4096, (pa_base >> 12) + 1, 8'b1100_0011);       // read only
+  model.map_page(0, va_base + 2 * 4096, (pa_base >> 12) + 2, 8'b0100_0111);   // D clear
+  wait_cycles(4);
+
+  op = atomic(0, K_LR, va_base + 4096 + 8, 3, 0);
+  wait_atomic(op);
+  if (op.excepted) $fatal(1, "amo_perm: LR on a read-only page took exception %0d", op.exc_cause);
+  op = atomic(0, K_SC, va_base + 4096 + 8, 3, 64'h1);
+  expect_exc(op, LW_EXC_PAGE, "amo_perm, SC on a read-only page");
+  op = atomic(0, K_AMO, va_base + 4096 + 16, 2, 64'h1, LW_AMO_ADD);
+  expect_exc(op, LW_EXC_PAGE, "amo_perm, AMO on a read-only page");
+  op = atomic(0, K_AMO, va_base + 2 * 4096 + 16, 3, 64'h1, LW_AMO_OR);
+  expect_exc(op, LW_EXC_PAGE, "amo_perm, AMO on a page with D clear");
+  op = atomic(0, K_LR, va_base + 2 * 4096 + 24, 3, 0);
+  wait_atomic(op);
+  if (op.excepted) $fatal(1, "amo_perm: LR on a page with D clear took exception %0d", op.exc_cause);
+  op = atomic(0, K_AMO, va_base + 20, 3, 64'h1, LW_AMO_ADD);
+  expect_exc(op, LW_EXC_MISALIGN, "amo_perm, AMO.D at offset 4");
+  op = atomic(0, K_LR, va_base + 4096 + 2, 2, 0);
+  expect_exc(op, LW_EXC_MISALIGN, "amo_perm, LR.W at offset 2 of a read-only page");
+  op = atomic(0, K_AMO, va_base + 64, 3, 64'h5, LW_AMO_SWAP);
+  wait_atomic(op);
+  if (op.excepted) $fatal(1, "amo_perm: AMO on a writable page took exception %0d", op.exc_cause);
+  wait_core_idle("amo perm");
+  $display("amo_perm: LR takes load permission, SC and AMO store permission, misalignment first");
+endtask
+
 task automatic run_test(string name);
   bit counters;
   counters = 0;
@@ -1519,6 +1567,7 @@ task automatic run_test(string name);
     "lrsc_spin_probe":             t_lrsc_spin_probe();
     "amo_all":                     t_amo_all();
     "amo_partial_drain":           t_amo_partial_drain();
+    "amo_perm":                    t_amo_perm();
     "random_s1":                   random_run(1);
     "random_s2":                   random_run(2);
     "random_s3":                   random_run(3);
