@@ -233,6 +233,26 @@ grant_fairness               two identical miss streams, 45% to 55% of grant bea
 tlb_sv39                     Sv39 pages and a 2 MiB page, permission, A, U and PPN faults,
                              SFENCE.VMA with a walk in flight, kept fault forgotten, thread 1
                              not walked again
+lrsc_basic                   LR/SC pairs in D and W succeed, an SC to another word of the
+                             reserved line succeeds, an SC after an SC, to another line and
+                             after a failed SC answers 1
+lrsc_other_store             the other thread's drained store and AMO to the reserved line make
+                             the SC answer 1, its load of the line does not
+lrsc_probe                   a toS probe to a line held by an LR waits and is answered within
+                             128 cycles more than a probe to a free M line, the SC after it
+                             answers 1, and an SC that races a toN probe completes
+lrsc_evict_refill            20 refills of the other thread evict the reserved line (its
+                             ReleaseData is seen), then the SC answers 1
+lrsc_spin_probe              both threads add 32 each to one word with LR/SC while the L2
+                             probes the line every 40 to 120 cycles, the word reads 64, prints
+                             cycles, tries and probes, fails after 200,000 cycles
+amo_all                      the nine AMO functions in W and D on M lines, on S lines (Upgrade
+                             checked) and on missing lines (GetM checked)
+amo_partial_drain            48 AMO.ADD.W beside a one-byte store of the other thread to the
+                             other half of the word, the final image keeps both
+amo_perm                     in Sv39, LR passes on a read-only page and on a page with D clear,
+                             SC and AMO take the page fault there, misalignment to the size
+                             wins over the fault
 random_s1 .. random_s4       random sizes and alignments on both threads with back-pressure,
                              adding virtual-core writes and probes (s2), fences, S/E/M grants
                              and flushes (s3), atomics and way mask and floor changes (s4)
@@ -485,13 +505,13 @@ Not covered yet
 * No functional coverage is collected. Bank replays, way choice, MSHR floor and cap, the
   write-back buffer share and bank fairness are not observed directly, only through the
   isolation and fairness figures.
-* The atomics tests have not passed yet, because the atomics unit is not in this build.
-  They have been seen to fail at the first atomic, which answers with an access fault, so
-  none of their steps after that atomic has run yet. The reservation rules of the model
-  were exercised only with synthetic events outside the test list.
 * Whether a probe met a locked line is inferred from its timing against the AMO's issue
   and answer. The lock itself is not visible at the ports. Busy replays are counted and
   printed by ``probe_locked_line`` but not required.
+* ``amo_partial_drain`` does not measure whether the AMO and the drain actually met on
+  the word. The lock and pin exclusion itself is asserted in every top-level test.
+* ``lrsc_spin_probe`` stops at a watchdog of 200,000 cycles. The specification states no
+  cycle bound for a spin of this size, only the per-probe wait of 128 cycles.
 * Ordering-hazard reports after probes and evictions are accepted whenever they name a
   live load. Whether a required report is missing is caught only through CoRR and stale
   values reaching commit.

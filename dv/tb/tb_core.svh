@@ -411,6 +411,8 @@ class tb_core;
     end
     if (kind == 2 && cause == LW_RPL_ORDER && !r.order_may)
       fail($sformatf("%s replayed order with no older FENCE or atomic pending", who));
+    // Order ranks above every forwarding outcome, so an allowed order replay ends the check.
+    if (kind == 2 && cause == LW_RPL_ORDER) return;
     if (r.fwd_must != 0 && r.fwd_store != null && r.fwd_store.committed && r.fwd_store.commit_cycle <= r.due) return;
     if (r.fwd_must == 1 && kind != 0)
       fail($sformatf("%s fully covered by older store rob %0d, expected data, got kind %0d cause %0d", who, r.fwd_store.rob, kind, cause));
@@ -628,6 +630,14 @@ class tb_core;
         m.atomic_written(op.thr, op.pa, op.last_issue, cycle);
       end
     endcase
+  endfunction
+
+  // An SC or AMO write is the thread's last store to its bytes for the final image check.
+  function void note_atomic_write(tb_op op);
+    for (int i = 0; i < op.nbytes(); i++) begin
+      if (op.thr) m.last1[op.pa + longint'(i)] = m.mem[op.pa + longint'(i)];
+      else m.last0[op.pa + longint'(i)] = m.mem[op.pa + longint'(i)];
+    end
   endfunction
 
   // ORDER VIOLATIONS
@@ -972,7 +982,7 @@ class tb_core;
       end else begin
         sq_occ[t]--;
         if (first_st < 0) first_st = op.sq;
-        if (op.atomic_issued) fail($sformatf("testbench flushed issued atomic %s", opname(op)));
+        if (op.atomic_issued && !op.excepted) fail($sformatf("testbench flushed issued atomic %s", opname(op)));
       end
       for (int p = 0; p < 2; p++) for (int j = 0; j < lpend[p].size(); j++) if (lpend[p][j].op == op && lpend[p][j].inc == op.inc) lpend[p][j].squashed_at = cycle;
       foreach (spend[j]) if (spend[j].op == op && spend[j].inc == op.inc) spend[j].squashed_at = cycle;

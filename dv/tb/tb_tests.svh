@@ -1241,6 +1241,240 @@ task automatic t_tlb_sv39();
 endtask
 
 // TEST TABLE
+// ATOMICS
+task automatic wait_atomic(tb_op op, int limit = 5000);
+  int start;
+  start = cyc;
+  while (!op.atomic_done && !op.excepted) begin
+    @(negedge clk);
+    if (cyc - start > limit) $fatal(1, "%s not answered in %0d cycles", core.opname(op), limit);
+  end
+endtask
+
+task automatic expect_sc(tb_op op, longint unsigned expv, string what);
+  wait_atomic(op);
+  if (op.excepted || op.value != expv)
+    $fatal(1, "%s: %s answered %0d, expected %0d", what, core.opname(op), op.value, expv);
+endtask
+
+task automatic t_lrsc_basic();
+  longint unsigned x;
+  tb_op lr, sc;
+  x = priv_base(0) + 64'h42_0000;
+  make_dirty(0, x, 64'h10);
+
+  // success, W and D
+  lr = atomic(0, K_LR, x, 3, 0);
+  sc = atomic(0, K_SC, x, 3, 64'h11);
+  expect_sc(sc, 0, "lrsc_basic");
+  lr = atomic(0, K_LR, x + 8, 2, 0);
+  sc = atomic(0, K_SC, x + 12, 2, 64'h12);
+  expect_sc(sc, 0, "lrsc_basic, SC to another word of the reserved line");
+
+  // failure without a reservation, and after an SC
+  sc = atomic(0, K_SC, x, 3, 64'h13);
+  expect_sc(sc, 1, "lrsc_basic, SC after an SC");
+  lr = atomic(0, K_LR, x, 3, 0);
+  sc = atomic(0, K_SC, x + 64, 3, 64'h14);
+  expect_sc(sc, 1, "lrsc_basic, SC to another line");
+  sc = atomic(0, K_SC, x, 3, 64'h15);
+  expect_sc(sc, 1, "lrsc_basic, SC after a failed SC");
+  wait_core_idle("lrsc basic");
+  $display("lrsc_basic: LR/SC pairs succeed, SC without a reservation fails");
+endtask
+
+task automatic t_lrsc_other_store();
+  longint unsigned x;
+  tb_op lr, sc;
+  x = SHARE_BASE + 64'h42_0000;
+  make_dirty(0, x, 64'h20);
+  lr = atomic(0, K_LR, x, 3, 0);
+  wait_atomic(lr);
+  void'(st(1, x + 40, 1, 64'h5a5a));
+  void'(fence(1));
+  wait_core_idle("other thread's store");
+  sc = atomic(0, K_SC, x, 3, 64'h21);
+  expect_sc(sc, 1, "lrsc_other_store");
+
+  // the other thread's AMO clears it too
+  lr = atomic(0, K_LR, x, 3, 0);
+  wait_atomic(lr);
+  void'(atomic(1, K_AMO, x + 16, 3, 64'h1, LW_AMO_ADD));
+  wait_core_idle("other thread's AMO");
+  sc = atomic(0, K_SC, x, 3, 64'h22);
+  expect_sc(sc, 1, "lrsc_other_store, after an AMO of the other thread");
+
+  // a load of the other thread does not
+  lr = atomic(0, K_LR, x, 3, 0);
+  wait_atomic(lr);
+  void'(ld(1, x + 16, 3));
+  wait_core_idle("other thread's load");
+  sc = atomic(0, K_SC, x, 3, 64'h23);
+  expect_sc(sc, 0, "lrsc_other_store, after a load of the other thread");
+  $display("lrsc_other_store: the other thread's store and AMO clear the reservation, its load does not");
+endtask
+
+task automatic t_lrsc_probe();
+  longint unsigned x, y;
+  tb_probe p;
+  tb_op lr, sc;
+  int free_time, held_time;
+  x = priv_base(0) + 64'h43_0000;
+  y = priv_base(0) + 64'h43_0040;
+  make_dirty(0, x, 64'h30);
+  make_dirty(0, y, 64'h31);
+
+  // answer time of a probe to an M line that nothing holds
+  p = l2.push_probe(line_of(y), LW_PRB_TOS, LW_REL_PACKD, -1, 3);
+  wait_probe(p);
+  free_time = p.answer_cycle - p.sent_cycle;
+
+  // the same probe while an LR holds the line
+  lr = atomic(0, K_LR, x, 3, 0);
+  wait_atomic(lr);
+  p = l2.push_probe(line_of(x), LW_PRB_TOS, LW_REL_PACKD, -1, 3);
+  wait_probe(p);
+  held_time = p.answer_cycle - p.sent_cycle;
+  sc = atomic(0, K_SC, x, 3, 64'h32);
+  expect_sc(sc, 1, "lrsc_probe, SC after the probe");
+  $display("lrsc_probe: probe answered in %0d cycles on a held line, %0d on a free one", held_time, free_time);
+  if (held_time > LW_PRB_WAIT_MAX + free_time)
+    $fatal(1, "lrsc_probe: probe on a held line answered in %0d cycles, bound %0d", held_time, LW_PRB_WAIT_MAX + free_time);
+  if (held_time < free_time + 8)
+    $fatal(1, "lrsc_probe: probe on a held line answered in %0d cycles, it did not wait for the hold", held_time);
+
+  // toN as well, on an SC that comes while the probe waits: the SC may still succeed
+  lr = atomic(0, K_LR, y, 3, 0);
+  wait_atomic(lr);
+  p = l2.push_probe(line_of(y), LW_PRB_TON, LW_REL_PACKD, 0, 3);
+  sc = atomic(0, K_SC, y, 3, 64'h33);
+  wait_atomic(sc);
+  wait_probe(p);
+  wait_core_idle("probe toN");
+  $display("lrsc_probe: SC racing a toN probe answered %0d", sc.value);
+endtask
+
+task automatic t_lrsc_evict_refill();
+  longint unsigned x;
+  tb_op lr, sc;
+  x = set_line(priv_base(0) + 64'h44_0000, 21, 0);
+  make_dirty(0, x, 64'h40);
+  lr = atomic(0, K_LR, x, 3, 0);
+  wait_atomic(lr);
+  for (int i = 0; i < 20; i++) void'(ld(1, set_line(priv_base(1) + 64'h44_0000, 21, i), 3));
+  wait_core_idle("other thread's refills");
+  wait_l2_quiet(8);
+  if (!l2.rel_data_count.exists(line_of(x))) $fatal(1, "lrsc_evict_refill: the reserved line was not evicted");
+  sc = atomic(0, K_SC, x, 3, 64'h41);
+  expect_sc(sc, 1, "lrsc_evict_refill");
+  $display("lrsc_evict_refill: eviction by the other thread's refills cleared the reservation");
+endtask
+
+// Both threads count on one word with LR/SC while the L2 probes the line.
+task automatic t_lrsc_spin_probe();
+  longint unsigned x;
+  int done[2];
+  int tries[2];
+  int start, probes;
+  bit stop;
+  tb_op r;
+  x = SHARE_BASE + 64'h47_0000;
+  make_dirty(0, x, 0);
+  start = cyc;
+  stop = 0;
+  probes = 0;
+  fork
+    for (int t = 0; t < 2; t++) begin
+      automatic int th = t;
+      fork
+        begin
+          done[th] = 0;
+          tries[th] = 0;
+          while (done[th] < 32) begin
+            tb_op lr, sc;
+            lr = atomic(th, K_LR, x, 3, 0);
+            wait_atomic(lr, 20000);
+            sc = atomic(th, K_SC, x, 3, lr.value + 1);
+            wait_atomic(sc, 20000);
+            tries[th]++;
+            if (sc.value == 0) done[th]++;
+          end
+        end
+      join_none
+    end
+    begin
+      while (!stop) begin
+        tb_probe p;
+        repeat (40 + rnd(80)) @(negedge clk);
+        if (stop) break;
+        p = l2.push_probe(line_of(x), rnd(2) ? LW_PRB_TON : LW_PRB_TOS, -1, -1, 3);
+        wait_probe(p, 2000);
+        probes++;
+      end
+    end
+  join_none
+  while (done[0] < 32 || done[1] < 32) begin
+    @(negedge clk);
+    if (cyc - start > 200000) $fatal(1, "lrsc_spin_probe: %0d and %0d increments after %0d cycles", done[0], done[1], cyc - start);
+  end
+  stop = 1;
+  wait fork;
+  wait_core_idle("spin");
+  r = ld(0, x, 3);
+  wait_core_idle("final count");
+  $display("lrsc_spin_probe: 64 increments in %0d cycles, %0d and %0d tries, %0d probes, count %0d",
+           cyc - start, tries[0], tries[1], probes, r.value);
+  if (r.value != 64) $fatal(1, "lrsc_spin_probe: counter reads %0d, expected 64", r.value);
+endtask
+
+// Alignment and translation faults of atomics, in Sv39.
+task automatic expect_exc(tb_op op, int cause, string what);
+  int start;
+  start = cyc;
+  while (!op.excepted && !op.atomic_done) begin
+    @(negedge clk);
+    if (cyc - start > 5000) $fatal(1, "%s: %s not answered", what, core.opname(op));
+  end
+  if (!op.excepted || op.exc_cause != cause)
+    $fatal(1, "%s: %s excepted %0d cause %0d, expected cause %0d", what, core.opname(op), op.excepted, op.exc_cause, cause);
+endtask
+
+task automatic t_amo_perm();
+  longint unsigned va_base, pa_base;
+  tb_op op;
+  va_base = 64'h0000_0010_0000_0000;
+  pa_base = priv_base(0) + 64'hE0_0000;
+  model.satp_mode[0] = LW_SATP_SV39;
+  model.priv[0] = LW_PRIV_S;
+  model.asid[0] = 5;
+  model.map_page(0, va_base, pa_base >> 12, 8'b1100_0111);                    // D A - - - W R V
+  model.map_page(0, va_base + 4096, (pa_base >> 12) + 1, 8'b1100_0011);       // read only
+  model.map_page(0, va_base + 2 * 4096, (pa_base >> 12) + 2, 8'b0100_0111);   // D clear
+  wait_cycles(4);
+
+  op = atomic(0, K_LR, va_base + 4096 + 8, 3, 0);
+  wait_atomic(op);
+  if (op.excepted) $fatal(1, "amo_perm: LR on a read-only page took exception %0d", op.exc_cause);
+  op = atomic(0, K_SC, va_base + 4096 + 8, 3, 64'h1);
+  expect_exc(op, LW_EXC_PAGE, "amo_perm, SC on a read-only page");
+  op = atomic(0, K_AMO, va_base + 4096 + 16, 2, 64'h1, LW_AMO_ADD);
+  expect_exc(op, LW_EXC_PAGE, "amo_perm, AMO on a read-only page");
+  op = atomic(0, K_AMO, va_base + 2 * 4096 + 16, 3, 64'h1, LW_AMO_OR);
+  expect_exc(op, LW_EXC_PAGE, "amo_perm, AMO on a page with D clear");
+  op = atomic(0, K_LR, va_base + 2 * 4096 + 24, 3, 0);
+  wait_atomic(op);
+  if (op.excepted) $fatal(1, "amo_perm: LR on a page with D clear took exception %0d", op.exc_cause);
+  op = atomic(0, K_AMO, va_base + 20, 3, 64'h1, LW_AMO_ADD);
+  expect_exc(op, LW_EXC_MISALIGN, "amo_perm, AMO.D at offset 4");
+  op = atomic(0, K_LR, va_base + 4096 + 2, 2, 0);
+  expect_exc(op, LW_EXC_MISALIGN, "amo_perm, LR.W at offset 2 of a read-only page");
+  op = atomic(0, K_AMO, va_base + 64, 3, 64'h5, LW_AMO_SWAP);
+  wait_atomic(op);
+  if (op.excepted) $fatal(1, "amo_perm: AMO on a writable page took exception %0d", op.exc_cause);
+  wait_core_idle("amo perm");
+  $display("amo_perm: LR takes load permission, SC and AMO store permission, misalignment first");
+endtask
+
 task automatic run_test(string name);
   bit counters;
   counters = 0;
@@ -1279,6 +1513,12 @@ task automatic run_test(string name);
     "grant_fairness":              t_grant_fairness();
     "tlb_sv39":                    t_tlb_sv39();
     "spike_loads", "spike_forward", "spike_atomics", "spike_workset", "spike_sort": t_spike_replay();
+    "lrsc_basic":                  t_lrsc_basic();
+    "lrsc_other_store":            t_lrsc_other_store();
+    "lrsc_probe":                  t_lrsc_probe();
+    "lrsc_evict_refill":           t_lrsc_evict_refill();
+    "lrsc_spin_probe":             t_lrsc_spin_probe();
+    "amo_perm":                    t_amo_perm();
     "random_s1":                   random_run(1);
     "random_s2":                   random_run(2);
     "random_s3":                   random_run(3);

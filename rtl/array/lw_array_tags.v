@@ -14,14 +14,14 @@ module lw_array_tags #(
     output reg  [         31:0] state_row_s2,
 
     // MAINTENANCE LOOKUP
-    input  wire [        1:0] mnt_req,
-    input  wire [2*SET_W-1:0] mnt_set,
-    input  wire [2*TAG_W-1:0] mnt_tag,
-    output wire [        1:0] mnt_gnt,
-    output reg  [        1:0] mnt_rsp_valid,
-    output wire [        1:0] mnt_rsp_hit,
-    output wire [        5:0] mnt_rsp_way,
-    output wire [        3:0] mnt_rsp_state,
+    input  wire [        2:0] mnt_req,
+    input  wire [3*SET_W-1:0] mnt_set,
+    input  wire [3*TAG_W-1:0] mnt_tag,
+    output wire [        2:0] mnt_gnt,
+    output reg  [        2:0] mnt_rsp_valid,
+    output wire [        2:0] mnt_rsp_hit,
+    output wire [        8:0] mnt_rsp_way,
+    output wire [        5:0] mnt_rsp_state,
 
     // VICTIM READ
     input  wire [  SET_W-1:0] vic_set,
@@ -37,10 +37,10 @@ module lw_array_tags #(
     input wire [        2:0] inst_way,
     input wire [  TAG_W-1:0] inst_tag,
     input wire [        1:0] inst_state,
-    input wire [        1:0] stw_valid,
-    input wire [2*SET_W-1:0] stw_set,
-    input wire [        5:0] stw_way,
-    input wire [        3:0] stw_state
+    input wire [        2:0] stw_valid,
+    input wire [3*SET_W-1:0] stw_set,
+    input wire [        8:0] stw_way,
+    input wire [        5:0] stw_state
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
@@ -88,8 +88,11 @@ module lw_array_tags #(
   // MAINTENANCE LOOKUP
   assign mnt_gnt[LW_MNT_PROBE] = mnt_req[LW_MNT_PROBE];
   assign mnt_gnt[LW_MNT_DRAIN] = mnt_req[LW_MNT_DRAIN] & ~mnt_req[LW_MNT_PROBE];
-  assign lk_set = mnt_req[LW_MNT_PROBE] ? mnt_set[0+:SET_W] : mnt_set[SET_W+:SET_W];
-  assign lk_tag = mnt_req[LW_MNT_PROBE] ? mnt_tag[0+:TAG_W] : mnt_tag[TAG_W+:TAG_W];
+  assign mnt_gnt[LW_MNT_ATOMIC] = mnt_req[LW_MNT_ATOMIC] & ~mnt_req[LW_MNT_PROBE] & ~mnt_req[LW_MNT_DRAIN];
+  assign lk_set = mnt_req[LW_MNT_PROBE] ? mnt_set[0+:SET_W] :
+                  mnt_req[LW_MNT_DRAIN] ? mnt_set[SET_W+:SET_W] : mnt_set[2*SET_W+:SET_W];
+  assign lk_tag = mnt_req[LW_MNT_PROBE] ? mnt_tag[0+:TAG_W] :
+                  mnt_req[LW_MNT_DRAIN] ? mnt_tag[TAG_W+:TAG_W] : mnt_tag[2*TAG_W+:TAG_W];
 
   // The lookup sees this cycle's writes, so a victim taken now reads as a miss. The
   // install comes late in the cycle, so each way is compared with and without it and
@@ -109,7 +112,7 @@ module lw_array_tags #(
     for (w = 0; w < LW_WAYS; w = w + 1) begin
       lk_stw[w]       = 1'b0;
       lk_stw_state[w] = LW_ST_I;
-      for (p = 0; p < 2; p = p + 1) begin
+      for (p = 0; p < LW_MNT_CLIENTS; p = p + 1) begin
         if (stw_valid[p] && stw_set[p*SET_W+:SET_W] == lk_set &&
             stw_way[3*p+:3] == w[LW_WAY_W-1:0]) begin
           lk_stw[w]       = 1'b1;
@@ -148,7 +151,7 @@ module lw_array_tags #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mnt_rsp_valid <= 2'b00;
+      mnt_rsp_valid <= 3'b000;
     end else begin
       mnt_rsp_valid <= mnt_gnt;
     end
@@ -161,9 +164,9 @@ module lw_array_tags #(
     end
   end
 
-  assign mnt_rsp_hit   = {2{lk_hit}};
-  assign mnt_rsp_way   = {2{lk_way}};
-  assign mnt_rsp_state = {2{lk_way_state}};
+  assign mnt_rsp_hit   = {3{lk_hit}};
+  assign mnt_rsp_way   = {3{lk_way}};
+  assign mnt_rsp_state = {3{lk_way_state}};
 
   // STATE WRITES
   always @(posedge clk or negedge rst_n) begin
@@ -178,7 +181,7 @@ module lw_array_tags #(
       if (inst_valid) begin
         state_q[inst_set][2*inst_way+:2] <= inst_state;
       end
-      for (p = 0; p < 2; p = p + 1) begin
+      for (p = 0; p < LW_MNT_CLIENTS; p = p + 1) begin
         if (stw_valid[p]) begin
           state_q[stw_set[p*SET_W+:SET_W]][2*stw_way[3*p+:3]+:2] <= stw_state[2*p+:2];
         end

@@ -42,6 +42,12 @@ module lw_sq #(
     output reg [     4*SQ_ENTRIES-1:0] sq_size,
     output reg [   128*SQ_ENTRIES-1:0] sq_data,
 
+    // ATOMIC ANSWERS
+    input wire                late_valid,
+    input wire                late_kind,
+    input wire                late_thread,
+    input wire [SQ_IDX_W-1:0] late_sq_idx,
+
     // COMMIT
     input  wire                cmt_st_valid,
     input  wire                cmt_st_thread,
@@ -123,6 +129,7 @@ module lw_sq #(
   reg [ LQ_PTR_W-1:0] ent_lq_snap  [0:ENTRIES-1];
   reg                 ent_known    [0:ENTRIES-1];  // address and data written
   reg                 ent_committed[0:ENTRIES-1];
+  reg                 ent_answered [0:ENTRIES-1];  // LR, SC or AMO result given
   reg [     PA_W-1:0] ent_pa       [0:ENTRIES-1];
   reg [         63:0] ent_data     [0:ENTRIES-1];
 
@@ -143,7 +150,7 @@ module lw_sq #(
   always @* begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
       sq_store_known[e]   = ent_valid[e] && ent_op[e] == LW_SOP_STORE && ent_known[e];
-      sq_barrier[e]       = ent_valid[e] && ent_op[e] != LW_SOP_STORE && ~ent_committed[e];
+      sq_barrier[e]       = ent_valid[e] && ent_op[e] != LW_SOP_STORE && ~ent_committed[e] && ~ent_answered[e];
       sq_pa[e*PA_W+:PA_W] = ent_pa[e];
       sq_size[2*e+:2]     = ent_size[e];
       sq_data[64*e+:64]   = ent_data[e];
@@ -164,6 +171,7 @@ module lw_sq #(
   reg                 cmt_valid;
   reg [ LW_SOP_W-1:0] cmt_op;
   reg                 cmt_committed;
+  reg                 cmt_answered;
   reg [    ROB_W-1:0] cmt_rob;
   reg                 head0_valid;
   reg                 head0_committed;
@@ -190,6 +198,7 @@ module lw_sq #(
     cmt_valid       = 1'b0;
     cmt_op          = {LW_SOP_W{1'b0}};
     cmt_committed   = 1'b0;
+    cmt_answered    = 1'b0;
     cmt_rob         = {ROB_W{1'b0}};
     head0_valid     = 1'b0;
     head0_committed = 1'b0;
@@ -210,6 +219,7 @@ module lw_sq #(
         cmt_valid     = ent_valid[r];
         cmt_op        = ent_op[r];
         cmt_committed = ent_committed[r];
+        cmt_answered  = ent_answered[r];
         cmt_rob       = ent_rob[r];
       end
       if (head_ent0 == r[SQ_IDX_W:0]) begin
@@ -241,13 +251,14 @@ module lw_sq #(
 
   // COMMIT
   // FENCE, LR, SC and AMO commit only on a drained thread. They are then at the head,
-  // so they free in the commit cycle.
+  // so they free in the commit cycle. LR, SC and AMO also wait for their answer.
   assign cmt_ent = ent_of(cmt_st_thread, cmt_st_sq_idx);
   wire cmt_barrier = cmt_valid && cmt_op != LW_SOP_STORE;
+  wire cmt_unanswered = cmt_barrier && cmt_op != LW_SOP_FENCE && ~cmt_answered;
   wire cmt_ok = cmt_valid && ~cmt_committed &&
                 cmt_st_sq_idx == cmt_q[cmt_st_thread][SQ_IDX_W-1:0];
 
-  assign cmt_st_ready = rst_n && (~cmt_barrier || st_drained[cmt_st_thread]);
+  assign cmt_st_ready = rst_n && (~cmt_barrier || (st_drained[cmt_st_thread] && ~cmt_unanswered));
 
   wire cmt_take = cmt_st_valid && cmt_st_ready && cmt_ok;
   assign sq_misuse = cmt_st_valid && cmt_st_ready && ~cmt_ok;
@@ -314,6 +325,7 @@ module lw_sq #(
         ent_valid[e]     <= 1'b0;
         ent_known[e]     <= 1'b0;
         ent_committed[e] <= 1'b0;
+        ent_answered[e]  <= 1'b0;
       end
       for (t = 0; t < 2; t = t + 1) begin
         head_q[t]  <= {SQ_PTR_W{1'b0}};
@@ -334,6 +346,10 @@ module lw_sq #(
           ent_pa[e]    <= sq_wr_pa;
           ent_data[e]  <= sq_wr_data;
         end
+      end
+
+      if (late_valid && late_kind == LW_LATE_ATOMIC) begin
+        ent_answered[ent_of(late_thread, late_sq_idx)] <= 1'b1;
       end
 
       if (cmt_take) begin
@@ -359,6 +375,7 @@ module lw_sq #(
         ent_lq_snap[ent_of(disp_st_thread, st_idx)]   <= st_lq_snap;
         ent_known[ent_of(disp_st_thread, st_idx)]     <= 1'b0;
         ent_committed[ent_of(disp_st_thread, st_idx)] <= 1'b0;
+        ent_answered[ent_of(disp_st_thread, st_idx)]  <= 1'b0;
       end
 
       for (t = 0; t < 2; t = t + 1) begin
