@@ -607,6 +607,7 @@ class tb_core;
           if (why != "") fail($sformatf("%s succeeded, %s", opname(op), why));
           for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = op.data[i*8 +: 8];
           m.atomic_written(op.thr, op.pa, op.last_issue, cycle);
+          note_atomic_write(op);
         end else sc_fails[op.thr]++;
         m.resv_clear(op.thr);
       end
@@ -628,6 +629,7 @@ class tb_core;
         endcase
         for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = nv[i*8 +: 8];
         m.atomic_written(op.thr, op.pa, op.last_issue, cycle);
+        note_atomic_write(op);
       end
     endcase
   endfunction

@@ -1499,7 +1499,7 @@ module lsq_bench #(
           continue;
         end
         // An atomic holds its younger loads with order replays, so only a store searches.
-        if (st_fl[q].kind == LW_SRSP_DONE && sq[t][si].op == LW_SOP_STORE) st_fl[q].chk_cyc = cyc + 1;
+        if (st_fl[q].kind == LW_SRSP_DONE && sq[t][find_st(t, st_fl[q].seq)].op == LW_SOP_STORE) st_fl[q].chk_cyc = cyc + 1;
       end
     end
 
