@@ -21,7 +21,7 @@ MACRO_MODELS := dv/models/fakeram_256x64.v
 
 REQUIRED_TOOLS := verilator slang eqy python3 g++ make
 
-.PHONY: all lint test elab model mutants check-tools clean
+.PHONY: all lint test elab model mutants litmus check-tools clean
 LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(LINT_BUILDS))
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
@@ -62,6 +62,12 @@ export SIM_BUILD SIM_RUN JOBS
 
 test:
 	python3 scripts/run_tests.py --build $(BUILD)/test/$(SIM) $(if $(TESTS),--only $(TESTS)) $(if $(RESULTS),--results $(RESULTS))
+
+# LITMUS
+# The long litmus run sits outside CI. make test runs the short list.
+litmus:
+	python3 dv/litmus/rvwmo.py check
+	python3 scripts/run_tests.py --build $(BUILD)/litmus --litmus-list dv/tests/litmus_long.txt --litmus-only
 
 # PROTOCOL MODELS
 MODELS := $(basename $(notdir $(wildcard dv/model/*.m)))

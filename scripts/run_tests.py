@@ -65,6 +65,16 @@ def unit_test(name, root, jobs):
     return run(top, top, files, root / "unit" / name / "obj", root / "unit" / name, "")
 
 
+def script(name, command, folder):
+    folder.mkdir(parents=True, exist_ok=True)
+    log = folder / "run.log"
+    status = shell(command, log, RUN_TIMEOUT)
+    if status == "timeout":
+        return "timeout", log
+    passed = any(line.strip() == f"PASS {name}" for line in log.read_text(errors="replace").splitlines())
+    return ("pass" if status == 0 and passed else "fail"), log
+
+
 def timed(function, *args):
     start = time.monotonic()
     state, log = function(*args)
@@ -86,6 +96,8 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--results")
+    parser.add_argument("--litmus-list", default="dv/tests/litmus.txt")
+    parser.add_argument("--litmus-only", action="store_true", help="run only the litmus list")
     options = parser.parse_args()
     root = pathlib.Path(options.build)
     root.mkdir(parents=True, exist_ok=True)
@@ -94,29 +106,41 @@ def main():
     # DISCOVERY
     units = [p.name for p in sorted(pathlib.Path("dv/unit").glob("*")) if (p / f"tb_{p.name}.sv").is_file()]
     tops = read_list(pathlib.Path("dv/tests/list.txt"))
+    litmus = read_list(pathlib.Path(options.litmus_list))
+    scripts = read_list(pathlib.Path("dv/tests/scripts.txt"))
+    if options.litmus_only:
+        units, tops, scripts = [], {}, {}
     if options.only:
         units = [u for u in units if f"tb_{u}" in options.only]
         tops = {t: a for t, a in tops.items() if t in options.only}
-        unknown = set(options.only) - {f"tb_{u}" for u in units} - set(tops)
+        litmus = {t: a for t, a in litmus.items() if t in options.only}
+        scripts = {t: a for t, a in scripts.items() if t in options.only}
+        unknown = set(options.only) - {f"tb_{u}" for u in units} - set(tops) - set(litmus) - set(scripts)
         if unknown:
             print(f"error: no such test: {' '.join(sorted(unknown))}")
             return 1
-    if not units and not tops:
+    if not units and not tops and not litmus and not scripts:
         print("error: no tests found")
         return 1
 
     # BUILD AND RUN
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        top_build = pool.submit(timed, build, "tb_top", "dv/tb/files.f", root / "top", jobs) if tops else None
+        benches = [("tb_top", "dv/tb/files.f", root / "top", tops),
+                   ("tb_litmus", "dv/litmus/files.f", root / "litmus", litmus)]
+        builds = {top: pool.submit(timed, build, top, files, folder, jobs)
+                  for top, files, folder, tests in benches if tests}
         pending = {pool.submit(timed, unit_test, u, root, 2): f"tb_{u}" for u in units}
-        if top_build:
-            state, log, seconds = top_build.result()
-            print(f"tb_top build {state} in {seconds:.0f} s")
-            for name, args in tops.items():
+        pending.update({pool.submit(timed, script, name, command, root / "scripts" / name): name
+                        for name, command in scripts.items()})
+        for top, files, folder, tests in benches:
+            if top not in builds:
+                continue
+            state, log, seconds = builds[top].result()
+            print(f"{top} build {state} in {seconds:.0f} s")
+            for name, args in tests.items():
                 if state == "ok":
-                    pending[pool.submit(timed, run, name, "tb_top", "dv/tb/files.f", root / "top" / "obj",
-                                        root / "top" / name, args)] = name
+                    pending[pool.submit(timed, run, name, top, files, folder / "obj", folder / name, args)] = name
                 else:
                     results[name] = (state, log, 0.0)
         for future in concurrent.futures.as_completed(pending):
@@ -125,7 +149,7 @@ def main():
     # REPORT
     expected = read_list(pathlib.Path("dv/expected_fail.txt"))
     passed = failed = known = 0
-    order = [f"tb_{u}" for u in units] + list(tops)
+    order = [f"tb_{u}" for u in units] + list(tops) + list(scripts) + list(litmus)
     for name in order:
         state, log, seconds = results[name]
         if state == "pass":
