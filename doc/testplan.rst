@@ -197,6 +197,133 @@ a full queue half with a refused slot, a committed store waiting when reset is a
 and a walk in flight when SFENCE.VMA is sent. Random tests print their counts of order
 violations, flushes and acquires.
 
+Multi-core litmus runs
+----------------------
+
+``tb_litmus`` connects four ``lw_top`` instances (nodes 0 to 3) to one behavioural L2. Each
+node has its own core model, the same class as in ``tb_top``, which dispatches both threads
+in program order, issues out of order, re-issues after replays, issues atomics only when
+they are oldest, commits in order, and flushes from a load named on the order violation
+port. Each node also has its own reference model, which checks every load of a private
+line as in ``tb_top``. The litmus locations are marked as written by another core in every
+node's model, so their values are judged only by the outcome check below.
+
+L2 model
+~~~~~~~~
+
+The L2 is written from the L2 link section of the interface specification.
+
+* A directory holds I, S or owner (E or M) per node and line. Clean lines leave silently,
+  so the directory may still name a node that dropped the line.
+* Requests to one line are served one at a time in arrival order. A request waits its
+  latency, sends its probes, waits for every answer, is granted, and holds the line until
+  its GrantAck, which is matched by line address. No probe of the line can go out in
+  between.
+* GetS probes an owner toS (toN in a quarter of cases). It is granted S when another node
+  keeps a copy, and otherwise E, S or M (70%, 20% and 10%). GetM and Upgrade probe every
+  other holder toN. An Upgrade is answered by Grant while the requester still holds S and
+  by GrantData M when its copy was probed away.
+* GrantData is two back-to-back beats, the critical beat first. ReleaseData is answered
+  by a ReleaseAck 1 to 8 cycles later.
+* While a shape runs, the L2 also starts probe rounds of its own on the litmus lines (toN
+  from every holder, or toS from the owner).
+
+The run stops on a protocol error: an acquire source reused before its last grant beat, a
+second acquire for a line before the first is granted, an acquire while the node's
+ReleaseData of the line waits for ReleaseAck (unless a probe of the line is out), an
+Upgrade from an owner, ReleaseData or ProbeAckData for a line the node does not own, a
+probe answer with no probe outstanding or with a param the probe does not allow, a beat
+out of order, a GrantAck that matches no finished grant or carries another source, and an
+acquire or release message changed before it was taken. A node that raises
+``status_error`` also stops the run.
+
+RVWMO model
+~~~~~~~~~~~
+
+``dv/litmus/rvwmo.py`` decides the allowed outcomes from the memory model chapter of the
+RISC-V unprivileged specification. It enumerates every run of an operational machine with
+one memory, whose order of writes is the global memory order. A hart may perform an
+event once its preserved-program-order predecessors are performed.
+
+* Rule 1 (an older access to the address of a store), rule 4 (FENCE RW,RW) and rules 5 to
+  8 (every atomic carries aq and rl, as the interface specification says) are static
+  edges.
+* Rule 2 (two loads of one address with no store between them) is checked when the older
+  load is performed: a younger load already performed must have read the same store.
+* A load forwards from the youngest older store of its hart that is not yet performed, and
+  otherwise reads memory, which is the load value axiom.
+* An AMO is one step. An SC may always fail, and succeeds only when no other hart stored to
+  the address between the store its LR read and the SC (atomicity axiom).
+* Rules 3 and 9 to 13 need forwarding from an atomic or a syntactic dependency, which no
+  shape has. Progress has no bearing on finite programs.
+
+``rvwmo.py table`` writes ``dv/litmus/allowed.tbl``, a generated file committed with its
+generator, which the testbench reads. ``rvwmo.py check`` compares the model with the
+textbook results of each shape (for example SB allows both loads old, SB with fences does
+not) and fails when the table is out of date. It runs in ``make test`` as ``litmus_model``.
+
+Shapes and placement
+~~~~~~~~~~~~~~~~~~~~
+
+The shapes are text files in ``dv/tests/cases/litmus``: MP, SB, LB, CoRR, 2+2W and IRIW,
+each with and without FENCE RW,RW between the operations of a thread, and SB and MP with
+AMOs, two AMO adds and two LR/SC pairs. Every shape runs in two placements:
+
+* cross, where every shape thread has a node of its own;
+* pair, where shape threads 0 and 1 share one node and threads 2 and 3 share another. The
+  two threads of a node share the L1, so they reach the ordering rules for the other
+  thread's writes (design review row 3) that cross-node runs do not. In IRIW this puts both
+  writers on one node and both readers on another.
+
+One iteration goes as follows.
+
+#. The L2 takes the litmus lines back from every node and writes the initial value 0. Every
+   value carries the iteration number above bit 16, so a value left from an earlier
+   iteration, or never stored, is caught.
+#. In half of the iterations, random threads of every node load the locations or store the
+   initial value and then FENCE. The lines start in S, E or M in random nodes.
+#. The shape programs are pushed with random start delays, and every thread ends with a
+   FENCE so that its stores are written before the outcome is read.
+#. Once every node is idle, the L2 takes the lines back and reads the final values.
+
+Each iteration draws new timing:
+
+====================================== ==========================================================
+Knob                                   Range
+====================================== ==========================================================
+L2 latency of a request                1 to 20 cycles plus 0 to 60
+Acquire and release back-pressure      0 to 29% of cycles
+Gap before a grant message, a probe    0 to 29%, 0 to 39% of cycles
+L2 probe rounds on the litmus lines    none in a third of iterations, else up to 3% of cycles
+Core issue, commit and dispatch rate   20 to 100%, 30 to 100% and 40 to 100% of cycles
+First issue delay of a litmus access   half of the accesses, 0 to 119 cycles (none in a quarter
+                                       of iterations)
+Replay back-off, random flushes        0 to 7 cycles, 0 to 2 per mille of cycles
+Thread start delay                     0 to 39 cycles
+Layout                                 one line in a third of iterations, else separate lines
+                                       of one set
+Padding                                private loads and stores to 12 lines of the litmus set,
+                                       before and between the litmus accesses of half the
+                                       threads
+Background                             each unused thread in 60% of iterations, 4 to 15
+                                       accesses to private lines of the set or loads of the
+                                       litmus words
+====================================== ==========================================================
+
+A run prints each shape's histogram per placement, every outcome the model does not allow
+(with the iteration, cycle and placement), and L2 and core counters. It fails when any
+outcome is not allowed.
+
+Litmus test lists
+~~~~~~~~~~~~~~~~~
+
+``make test`` runs ``litmus_model`` and the short list ``dv/tests/litmus.txt``: one test
+per shape family (the shape with and without fences), 12 iterations per shape and
+placement, on fixed seeds. ``make litmus`` runs the model check and the long list
+``dv/tests/litmus_long.txt`` outside CI, with 150 iterations per shape and placement. The
+atomic shapes fail on this branch because the atomics unit is not built, and are listed
+in ``dv/expected_fail.txt``.
+
 Not covered yet
 ---------------
 
@@ -210,8 +337,7 @@ Not covered yet
   values reaching commit.
 * The sum of both threads' CSB occupancy is not checked, because the two counters are read
   in different cycles.
-* The multi-core litmus suite with four instances and the replay of Spike traces are not
-  built. Only SB between the two threads and CoRR against a virtual core are run.
+* The replay of Spike traces is not built.
 * The secondary miss that merges in the cycle the last grant beat is written is left to
   the random tests.
 * A probe that drops a write-back entry whose ReleaseData has not started cannot be told

@@ -509,6 +509,7 @@ module tb_litmus;
     bit bad;
     int set;
     bit same_line;
+    int hold_max;   // the core delays the first issue of a litmus operation by up to this
 
     iter_count++;
     tag = tag_of(iter_count);
@@ -574,6 +575,7 @@ module tb_litmus;
         cores[i].commit_pct[t] = 30 + rnd(71);
         cores[i].disp_pct[t] = 40 + rnd(61);
       end
+    hold_max = (rnd(4) == 0) ? 0 : 20 + rnd(100);
     for (int i = 0; i < N; i++) begin
       cores[i].backoff_max = rnd(8);
       cores[i].flush_pm = rnd(3);
@@ -620,6 +622,7 @@ module tb_litmus;
           5: op = new(K_LR, th, pa, 3);
           default: op = new(K_SC, th, pa, 3, tag | longint'(o.value));
         endcase
+        if (rnd(2)) op.hold_until = hold_max > 0 ? rnd(hold_max) : 0;
         prog[nd][th].push_back(op);
         if (o.dest >= 0) reg_op[o.dest] = op;
         if (rnd(100) < pct_pad) prog[nd][th] = {prog[nd][th], pad_ops(nd, th, rnd(3), sets)};
@@ -652,7 +655,10 @@ module tb_litmus;
         for (int i = 0; i < N; i++)
           for (int t = 0; t < 2; t++)
             if (cyc - start == start_at[i][t])
-              foreach (prog[i][t][j]) cores[i].push(prog[i][t][j]);
+              foreach (prog[i][t][j]) begin
+                prog[i][t][j].hold_until += cyc;
+                cores[i].push(prog[i][t][j]);
+              end
         @(negedge clk);
       end
     end
@@ -697,9 +703,10 @@ module tb_litmus;
       hist[hk][shown]++;
     end
     if (bad || !s.allowed.exists(key)) begin
+      string why;
       violations++;
-      $display("VIOLATION %s %s iteration %0d cycle %0d: %s%s", s.name, mapping, it, cyc, shown,
-               bad ? "(a value no store of this iteration wrote)" : "is not allowed by RVWMO");
+      why = bad ? "holds a value no store of this iteration wrote" : "is not allowed by RVWMO";
+      $display("VIOLATION %s %s iteration %0d cycle %0d: %s%s", s.name, mapping, it, cyc, shown, why);
       $display("  placement:%s", placement(s, node_of, thr_of, loc_pa));
     end
   endtask
