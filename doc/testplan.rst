@@ -312,7 +312,9 @@ Background                             each unused thread in 60% of iterations, 
 
 A run prints each shape's histogram per placement, every outcome the model does not allow
 (with the iteration, cycle and placement), and L2 and core counters. It fails when any
-outcome is not allowed.
+outcome is not allowed. The assertions of the bound checkers are switched off until just
+after the first rising edge, for the same reason ``tb_top`` skips its own reset check
+there. With four instances most seeds start some synchronizer low.
 
 Litmus test lists
 ~~~~~~~~~~~~~~~~~
@@ -323,6 +325,45 @@ placement, on fixed seeds. ``make litmus`` runs the model check and the long lis
 ``dv/tests/litmus_long.txt`` outside CI, with 150 iterations per shape and placement. The
 atomic shapes fail on this branch because the atomics unit is not built, and are listed
 in ``dv/expected_fail.txt``.
+
+Litmus results
+~~~~~~~~~~~~~~
+
+Every outcome of ``make litmus`` was allowed by the model. The table gives how often the
+outcome that only a relaxed order explains was seen, out of 150 iterations per placement.
+For CoRR it is the forbidden outcome. The fenced shapes never showed their forbidden
+outcomes, which the run checks.
+
+========== ============================ ============ ============
+Shape      Outcome                      cross        pair
+========== ============================ ============ ============
+MP         r0=1 r1=0                    2            2
+SB         r0=0 r1=0                    86           131
+LB         r0=1 r1=1                    0            0
+CoRR       r0=1 r1=0 (forbidden)        0            0
+2+2W       x=1 y=1                      7            0
+IRIW       r0=1 r1=0 r2=1 r3=0          0            0
+========== ============================ ============ ============
+
+Three relaxed outcomes are never reached, so the perturbation does not show that the
+block may produce them:
+
+* LB (r0=1 r1=1) in both placements. A store becomes visible only after it commits, and it
+  commits after the older load of its thread, which needs that load's value first. We
+  expect this outcome never to appear.
+* IRIW (r0=1 r1=0 r2=1 r3=0) in both placements. It needs a reader's younger load to keep
+  an old value while the line is taken away or written before the older load performs,
+  which the ordering hazard report of the interface specification forbids. We expect it
+  never to appear either.
+* 2+2W (x=1 y=1) in the pair placement, where both writers share one L1. It needs both
+  threads' stores to drain out of program order in overlapping windows.
+
+The planted bug ``m031`` (``dv/mutants/table.tsv``) drops the ordering notification of
+probes. ``litmus_corr`` kills it: CoRR in the cross placement reads r0=1 r1=0 in iterations
+2 and 7 of its fixed seed. The catch is rare. On seed 44, 3 of 40 cross iterations failed,
+and on seed 7 none of 40 did. CoRR with fences never failed, and no other shape was run
+against it. Before the first issue of a litmus access was delayed at random, 60 iterations
+per placement of CoRR, and of MP and IRIW with fences, did not catch it.
 
 Not covered yet
 ---------------
@@ -338,6 +379,13 @@ Not covered yet
 * The sum of both threads' CSB occupancy is not checked, because the two counters are read
   in different cycles.
 * The replay of Spike traces is not built.
+* The litmus shapes have no address, data or control dependencies, so preserved program
+  order rules 9 to 13 are neither modelled nor run. The AMO and LR/SC shapes fail until the
+  atomics unit lands.
+* The litmus L2 never holds a ReleaseData back on purpose while it probes the same line,
+  and it sends the two GrantData beats back to back. Those cases are reached only through
+  random back-pressure and in ``tb_top``.
+* Every litmus access is 8 bytes and aligned. Mixed sizes on one location are not run.
 * The secondary miss that merges in the cycle the last grant beat is written is left to
   the random tests.
 * A probe that drops a write-back entry whose ReleaseData has not started cannot be told
