@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""RVWMO outcomes of the litmus shapes in dv/tests/cases/litmus.
-
-The machine holds one memory, which is the global memory order: an event joins it when it
-is performed. A hart may perform any of its events whose preserved-program-order
-predecessors are all performed. Every interleaving is enumerated, and the final register
-and memory values of each are collected.
-"""
 import argparse
 import itertools
 import pathlib
@@ -44,9 +37,6 @@ class Shape:
         self.locations = []
         self.threads = []
         self.registers = []
-
-    def events(self):
-        return [event for thread in self.threads for event in thread if event.op != "fence"]
 
 
 # PARSER
@@ -98,8 +88,8 @@ def parse(path):
 
 
 # PRESERVED PROGRAM ORDER
+# Static edges (a, b) with a before b in program order. Atomics carry aq and rl.
 def preserved(thread):
-    """Static edges (a, b), a before b in program order. Atomics carry aq and rl."""
     edges = set()
     for a, b in itertools.combinations(thread, 2):
         if a.op == "fence" or b.op == "fence":
@@ -115,8 +105,8 @@ def preserved(thread):
     return edges
 
 
+# Same-address loads with no store to that address between them (rule 2)
 def load_pairs(thread):
-    """Same-address loads with no store to that address between them (rule 2)."""
     pairs = []
     for a, b in itertools.combinations(thread, 2):
         if a.reads() and b.reads() and a.loc == b.loc:
@@ -127,9 +117,13 @@ def load_pairs(thread):
 
 
 # OPERATIONAL MACHINE
-def outcomes(shape):
+# One memory holds the global memory order, and an event joins it when it is performed. A
+# hart may perform any event whose preserved-program-order predecessors are performed.
+def outcomes(shape, sequential=False):
     harts = len(shape.threads)
     before = [{b: {a for a, c in preserved(t) if c == b} for b in range(len(t))} for t in shape.threads]
+    if sequential:
+        before = [{b: {e.index for e in t[:b] if e.op != "fence"} for b in range(len(t))} for t in shape.threads]
     pairs = [load_pairs(t) for t in shape.threads]
     found = set()
     seen = set()
@@ -276,10 +270,11 @@ def check(shapes):
         got = any(match(by_name[name], o, wanted) for o in outcomes(by_name[name]))
         if got != allowed:
             errors.append(f"{name}: {wanted} {'forbidden' if allowed else 'allowed'}, expected the opposite")
-    # Every shape must allow its sequentially consistent outcomes, at least one.
+    # Sequentially consistent outcomes are a subset
     for shape in shapes:
-        if not outcomes(shape):
-            errors.append(f"{shape.name}: no outcome allowed")
+        allowed, sequential = outcomes(shape), outcomes(shape, sequential=True)
+        if not sequential or not sequential <= allowed:
+            errors.append(f"{shape.name}: a sequentially consistent outcome is not allowed")
     if TABLE.read_text() != table_text(shapes):
         errors.append(f"{TABLE} is out of date, run dv/litmus/rvwmo.py table")
     for error in errors:

@@ -486,8 +486,6 @@ module tb_litmus;
   string hist_order[$];
   int violations = 0;
   int iter_count = 0;
-  int ordv_total = 0;
-  int flush_total = 0;
 
   function automatic longint unsigned tag_of(int it);
     return 64'hA5 << 56 | longint'(it) << 16;
@@ -543,7 +541,13 @@ module tb_litmus;
       int perm[$];
       int base_node, first_thr;
       for (int i = 0; i < N; i++) perm.push_back(i);
-      perm.shuffle();
+      for (int i = N - 1; i > 0; i--) begin
+        int j, x;
+        j = rnd(i + 1);
+        x = perm[i];
+        perm[i] = perm[j];
+        perm[j] = x;
+      end
       base_node = rnd(N);
       first_thr = rnd(2);
       for (int k = 0; k < s.threads; k++) begin
