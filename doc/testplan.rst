@@ -322,7 +322,9 @@ Litmus test lists
 ``make test`` runs ``litmus_model`` and the short list ``dv/tests/litmus.txt``: one test
 per shape family (the shape with and without fences), 12 iterations per shape and
 placement, on fixed seeds. ``make litmus`` runs the model check and the long list
-``dv/tests/litmus_long.txt`` outside CI, with 150 iterations per shape and placement. The
+``dv/tests/litmus_long.txt`` outside CI, with 150 iterations per shape and placement. In
+``make test`` with two jobs on a loaded machine, each short run took 11 to 20 s and the
+testbench build about three minutes. The
 atomic shapes fail on this branch because the atomics unit is not built, and are listed
 in ``dv/expected_fail.txt``.
 
@@ -337,15 +339,15 @@ outcomes, which the run checks.
 ========== ============================ ============ ============
 Shape      Outcome                      cross        pair
 ========== ============================ ============ ============
-MP         r0=1 r1=0                    2            2
-SB         r0=0 r1=0                    86           131
+MP         r0=1 r1=0                    5            0
+SB         r0=0 r1=0                    92           126
 LB         r0=1 r1=1                    0            0
 CoRR       r0=1 r1=0 (forbidden)        0            0
-2+2W       x=1 y=1                      7            0
+2+2W       x=1 y=1                      4            0
 IRIW       r0=1 r1=0 r2=1 r3=0          0            0
 ========== ============================ ============ ============
 
-Three relaxed outcomes are never reached, so the perturbation does not show that the
+Four relaxed outcomes are never reached, so the perturbation does not show that the
 block may produce them:
 
 * LB (r0=1 r1=1) in both placements. A store becomes visible only after it commits, and it
@@ -357,13 +359,17 @@ block may produce them:
   never to appear either.
 * 2+2W (x=1 y=1) in the pair placement, where both writers share one L1. It needs both
   threads' stores to drain out of program order in overlapping windows.
+* MP (r0=1 r1=0) in the pair placement, where writer and reader share one L1. An earlier
+  build of the testbench, which drew the node order from the simulator's own generator,
+  saw it twice in 150 iterations, so it is reachable but rare.
 
 The planted bug ``m031`` (``dv/mutants/table.tsv``) drops the ordering notification of
-probes. ``litmus_corr`` kills it: CoRR in the cross placement reads r0=1 r1=0 in iterations
-2 and 7 of its fixed seed. The catch is rare. On seed 44, 3 of 40 cross iterations failed,
-and on seed 7 none of 40 did. CoRR with fences never failed, and no other shape was run
-against it. Before the first issue of a litmus access was delayed at random, 60 iterations
-per placement of CoRR, and of MP and IRIW with fences, did not catch it.
+probes. ``litmus_corr`` kills it: CoRR in the cross placement reads r0=1 r1=0 in iteration
+1 of its fixed seed. The catch is rare. In 40 cross iterations per seed, seed 44 failed
+twice and seeds 7 and 9 never, and the pair placement and CoRR with fences never failed.
+No other shape was run against it. Before the first issue of a litmus access was delayed
+at random, 60 iterations per placement of CoRR, and of MP and IRIW with fences, did not
+catch it.
 
 Not covered yet
 ---------------
