@@ -260,14 +260,18 @@ event once its preserved-program-order predecessors are performed.
 ``rvwmo.py table`` writes ``dv/litmus/allowed.tbl``, a generated file committed with its
 generator, which the testbench reads. ``rvwmo.py check`` compares the model with the
 textbook results of each shape (for example SB allows both loads old, SB with fences does
-not) and fails when the table is out of date. It runs in ``make test`` as ``litmus_model``.
+not), checks that every sequentially consistent outcome is allowed, and fails when the
+table is out of date. It runs in ``make test`` as ``litmus_model``.
 
 Shapes and placement
 ~~~~~~~~~~~~~~~~~~~~
 
 The shapes are text files in ``dv/tests/cases/litmus``: MP, SB, LB, CoRR, 2+2W and IRIW,
 each with and without FENCE RW,RW between the operations of a thread, and SB and MP with
-AMOs, two AMO adds and two LR/SC pairs. Every shape runs in two placements:
+AMOs, two AMO adds and two LR/SC pairs. A file holds a ``shape`` line, a ``loc`` line and,
+after each ``thread`` line, that thread's operations: ``ld r x``, ``st x v``, ``fence``,
+``amoswap r x v``, ``amoadd r x v``, ``lr r x`` and ``sc r x v``, where an SC writes 0 to
+its register on success. Every access is 8 bytes. Every shape runs in two placements:
 
 * cross, where every shape thread has a node of its own;
 * pair, where shape threads 0 and 1 share one node and threads 2 and 3 share another. The
