@@ -271,7 +271,7 @@ each with and without FENCE RW,RW between the operations of a thread, and SB and
 AMOs, two AMO adds and two LR/SC pairs. A file holds a ``shape`` line, a ``loc`` line and,
 after each ``thread`` line, that thread's operations: ``ld r x``, ``st x v``, ``fence``,
 ``amoswap r x v``, ``amoadd r x v``, ``lr r x`` and ``sc r x v``, where an SC writes 0 to
-its register on success. Every access is 8 bytes. Every shape runs in two placements:
+its register on success. Every shape runs in two placements:
 
 * cross, where every shape thread has a node of its own;
 * pair, where shape threads 0 and 1 share one node and threads 2 and 3 share another. The
