@@ -21,7 +21,7 @@ MACRO_MODELS := dv/models/fakeram_256x64.v
 
 REQUIRED_TOOLS := verilator slang eqy python3 g++ make
 
-.PHONY: all lint test elab model mutants spike check-tools clean
+.PHONY: all lint test elab model mutants spike litmus check-tools clean
 LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(LINT_BUILDS))
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
@@ -74,6 +74,12 @@ SPIKE_TESTS := $(addprefix spike_,$(basename $(notdir $(filter-out %/crt0.S,$(wi
 spike:
 	python3 scripts/spike_trace.py --build $(BUILD)/spike --spike $(SPIKE) --cc $(RISCV_CC)
 	$(MAKE) test TESTS="$(SPIKE_TESTS)"
+
+# LITMUS
+# The long litmus run sits outside CI. make test runs the short list.
+litmus:
+	python3 dv/litmus/rvwmo.py check
+	python3 scripts/run_tests.py --build $(BUILD)/litmus --litmus-list dv/tests/litmus_long.txt --litmus-only
 
 # PROTOCOL MODELS
 MODELS := $(basename $(notdir $(wildcard dv/model/*.m)))
