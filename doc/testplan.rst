@@ -294,9 +294,6 @@ random_a1, random_a2         random traffic as in s1 and s3 with 8% and 12% atom
                              as LR/SC pairs, misaligned atomics at a low rate, probes
 ============================ ===================================================================
 
-The atomics tests fail on a build without the atomics unit, where every atomic answers its
-issue with an access fault. They are listed as known failures until the unit is built.
-
 Spike replay
 ------------
 
@@ -388,8 +385,7 @@ Test              Values checked Issued ahead  Order      fwd_partial Misses Wri
 ``spike_sort``    2,908          1,339         0          153         35     0
 ================= ============== ============= ========== =========== ====== ===========
 
-``spike_atomics`` fails because the atomics unit is not built. Its first AMO takes an access
-fault, and the test is listed in ``dv/expected_fail.txt``.
+``spike_atomics`` replays the AMO and LR/SC program on both threads and passes.
 
 We assume that an SC gives Spike's result. Every SC in ``atomics.S`` follows its LR with no
 other memory operation between, except the one without a reservation, so a spurious failure,
@@ -630,9 +626,9 @@ per shape family (the shape with and without fences), 12 iterations per shape an
 placement, on fixed seeds. ``make litmus`` runs the model check and the long list
 ``dv/tests/litmus_long.txt`` outside CI, with 150 iterations per shape and placement. In
 ``make test`` with two jobs on a loaded machine, each short run took 11 to 20 s and the
-testbench build about three minutes. The
-atomic shapes fail on this branch because the atomics unit is not built, and are listed
-in ``dv/expected_fail.txt``.
+testbench build about three minutes. The short AMO and LR/SC runs (``litmus_amo``,
+``litmus_lrsc``) pass. Their long versions in ``make litmus`` have not been run since the
+atomics unit was connected.
 
 Litmus results
 ~~~~~~~~~~~~~~
