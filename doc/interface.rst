@@ -274,9 +274,32 @@ Loads commit in program order. A load may be committed once it has its data. A
 commit of a load that is not the thread's oldest is ignored and sets the core interface
 bit of STATUS. Stores, FENCE, LR, SC and AMO commit in program order through the
 store slot. A committed store still counts as committed while it waits inside the
-block. A FENCE, LR, SC or AMO commit is accepted only when the thread has no committed
-store left in the block. Load slot 1 is accepted only together with slot 0 when both
-belong to one thread.
+block.
+
+The slots of one thread presented in one cycle must be that thread's oldest
+uncommitted memory operations, one after another in program order. Slots of different
+threads are unordered. Within a thread, load slot 0 is older than load slot 1, and a
+load slot is older than the store slot when its load was dispatched before the
+store-class operation, in an earlier cycle or in the same cycle as placed by
+``disp_st_pos``. The commit port carries no order of its own. The block takes it from
+the queue positions it gave at dispatch.
+
+A slot qualifies on its own as follows:
+
+* a load slot, unless the block has flagged the load for a report on the order
+  violation port (the report comes in the cycle the load is flagged or later, so a
+  flagged load may be refused a few cycles before its report);
+* the store slot holding a store, always;
+* the store slot holding a FENCE, LR, SC or AMO, when the thread has no committed store
+  left in the block.
+
+A commit slot is accepted when it qualifies and every older slot of its thread
+presented in the same cycle qualifies too. A slot that does not qualify is therefore
+refused together with every younger slot of its thread in that cycle, and the other
+thread's slots are not affected. For example, a flagged load in slot 0 and the next
+operation of its thread, a store, in the store slot are both refused, and the store
+does not become committed. The core presents refused slots again in a later cycle, or
+flushes them.
 
 Flush
 ~~~~~
