@@ -58,8 +58,10 @@ module lw_lq #(
     // COMMIT
     input  wire [           1:0] cmt_ld_valid,
     input  wire [           1:0] cmt_ld_thread,
-    input  wire [2*LQ_IDX_W-1:0] cmt_ld_lq_idx,
-    output wire [           1:0] cmt_ld_ready,
+    input  wire [    2*LQ_IDX_W-1:0] cmt_ld_lq_idx,
+    input  wire [               1:0] cmt_ld_ready,
+    output wire [               1:0] cmt_ld_open,
+    output wire [2*(SQ_IDX_W+1)-1:0] cmt_ld_sq_snap,
 
     // FLUSH
     input wire             flush_valid,
@@ -224,8 +226,10 @@ module lw_lq #(
 
   // A flagged load is refused so the core flushes it instead. A commit that names the
   // wrong entry is taken and dropped, so it cannot hang the commit port.
-  assign cmt_ld_ready[0] = rst_n && ~cmt_flag0;
-  assign cmt_ld_ready[1] = rst_n && ~cmt_flag1 && (~cmt_pair || cmt_ld_ready[0]);
+  assign cmt_ld_open = {rst_n && ~cmt_flag1, rst_n && ~cmt_flag0};
+  assign cmt_ld_sq_snap = {
+    ent_sq_snap[ent_of(cmt_ld_thread[1], cmt_idx1)], ent_sq_snap[ent_of(cmt_ld_thread[0], cmt_idx0)]
+  };
 
   wire [1:0] cmt_take = cmt_ld_valid & cmt_ld_ready & {cmt_ok1, cmt_ok0};
   wire [1:0] cmt_bad = cmt_ld_valid & cmt_ld_ready & ~{cmt_ok1, cmt_ok0};

@@ -168,6 +168,10 @@ module lw_lsq #(
   wire [                 63:0] sq_wr_data;
   wire [                  1:0] st_chk_size;
   wire [         LQ_PTR_W-1:0] st_chk_lq_snap;
+  wire [                  1:0] cmt_ld_open;
+  wire [       2*SQ_PTR_W-1:0] cmt_ld_sq_snap;
+  wire                         cmt_st_open;
+  wire [       2*SQ_PTR_W-1:0] sq_cmt_pos;
 
   // DISPATCH CONTROL
   lw_lsq_ctrl #(
@@ -188,6 +192,16 @@ module lw_lsq #(
       .disp_st_ready (disp_st_ready),
       .disp_st_sq_idx(disp_st_sq_idx),
       .disp_stall    (disp_stall),
+      .cmt_ld_valid  (cmt_ld_valid),
+      .cmt_ld_thread (cmt_ld_thread),
+      .cmt_ld_open   (cmt_ld_open),
+      .cmt_ld_sq_snap(cmt_ld_sq_snap),
+      .cmt_ld_ready  (cmt_ld_ready),
+      .cmt_st_valid  (cmt_st_valid),
+      .cmt_st_thread (cmt_st_thread),
+      .cmt_st_open   (cmt_st_open),
+      .sq_cmt_pos    (sq_cmt_pos),
+      .cmt_st_ready  (cmt_st_ready),
       .flush_valid   (flush_valid),
       .flush_thread  (flush_thread),
       .lq_one_free   (lq_one_free),
@@ -257,6 +271,8 @@ module lw_lsq #(
       .cmt_ld_thread      (cmt_ld_thread),
       .cmt_ld_lq_idx      (cmt_ld_lq_idx),
       .cmt_ld_ready       (cmt_ld_ready),
+      .cmt_ld_open        (cmt_ld_open),
+      .cmt_ld_sq_snap     (cmt_ld_sq_snap),
       .flush_valid        (flush_valid),
       .flush_thread       (flush_thread),
       .flush_rob          (flush_rob),
@@ -338,6 +354,8 @@ module lw_lsq #(
       .cmt_st_thread  (cmt_st_thread),
       .cmt_st_sq_idx  (cmt_st_sq_idx),
       .cmt_st_ready   (cmt_st_ready),
+      .cmt_st_open    (cmt_st_open),
+      .sq_cmt_pos     (sq_cmt_pos),
       .csb_cmt_valid  (csb_cmt_valid),
       .csb_cmt_thread (csb_cmt_thread),
       .csb_cmt_pa     (csb_cmt_pa),

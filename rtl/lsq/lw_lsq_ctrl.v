@@ -1,4 +1,4 @@
-// Dispatch acceptance, queue positions for new entries, and the interface error pulse.
+// Dispatch and commit acceptance, queue positions for new entries, and the interface error pulse.
 module lw_lsq_ctrl #(
     parameter LQ_ENTRIES = 32,
     parameter SQ_ENTRIES = 24,
@@ -19,6 +19,18 @@ module lw_lsq_ctrl #(
     output wire                  disp_st_ready,
     output wire [  SQ_IDX_W-1:0] disp_st_sq_idx,
     output wire [           1:0] disp_stall,
+
+    // COMMIT
+    input  wire [               1:0] cmt_ld_valid,
+    input  wire [               1:0] cmt_ld_thread,
+    input  wire [               1:0] cmt_ld_open,
+    input  wire [2*(SQ_IDX_W+1)-1:0] cmt_ld_sq_snap,
+    output wire [               1:0] cmt_ld_ready,
+    input  wire                      cmt_st_valid,
+    input  wire                      cmt_st_thread,
+    input  wire                      cmt_st_open,
+    input  wire [2*(SQ_IDX_W+1)-1:0] sq_cmt_pos,
+    output wire                      cmt_st_ready,
 
     // FLUSH
     input wire flush_valid,
@@ -131,6 +143,29 @@ module lw_lsq_ctrl #(
 
   assign disp_ld_lq_idx                 = {ld_pos[LQ_PTR_W+:LQ_IDX_W], ld_pos[0+:LQ_IDX_W]};
   assign disp_st_sq_idx                 = st_idx;
+
+  // COMMIT ORDER
+  // A load recorded the SQ tail at dispatch, and the store slot names the thread's oldest
+  // uncommitted SQ entry. The load is older than that store when the two positions are
+  // equal, because every store before the load has then committed. The wrap bit tells a
+  // full span of SQ_ENTRIES stores from none.
+  wire [SQ_PTR_W-1:0] cmt_snap0 = cmt_ld_sq_snap[0+:SQ_PTR_W];
+  wire [SQ_PTR_W-1:0] cmt_snap1 = cmt_ld_sq_snap[SQ_PTR_W+:SQ_PTR_W];
+  wire [SQ_PTR_W-1:0] cmt_pos0 = sq_cmt_pos[cmt_ld_thread[0]*SQ_PTR_W+:SQ_PTR_W];
+  wire [SQ_PTR_W-1:0] cmt_pos1 = sq_cmt_pos[cmt_ld_thread[1]*SQ_PTR_W+:SQ_PTR_W];
+  wire cmt_pair = cmt_ld_valid[0] && cmt_ld_thread[0] == cmt_ld_thread[1];
+  wire cmt_same0 = cmt_ld_valid[0] && cmt_st_valid && cmt_ld_thread[0] == cmt_st_thread;
+  wire cmt_same1 = cmt_ld_valid[1] && cmt_st_valid && cmt_ld_thread[1] == cmt_st_thread;
+  wire ld0_before_cmt_st = cmt_same0 && cmt_snap0 == cmt_pos0;
+  wire ld1_before_cmt_st = cmt_same1 && cmt_snap1 == cmt_pos1;
+  wire cmt_st_before0 = cmt_same0 && cmt_snap0 != cmt_pos0;
+  wire cmt_st_before1 = cmt_same1 && cmt_snap1 != cmt_pos1;
+
+  assign cmt_ld_ready[0] = cmt_ld_open[0] && (~cmt_st_before0 || cmt_st_open);
+  assign cmt_ld_ready[1] = cmt_ld_open[1] && (~cmt_pair || cmt_ld_open[0]) &&
+                           (~cmt_st_before1 || cmt_st_open);
+  assign cmt_st_ready = cmt_st_open && (~ld0_before_cmt_st || cmt_ld_open[0]) &&
+                        (~ld1_before_cmt_st || cmt_ld_open[1]);
 
   // INTERFACE ERROR
   always @(posedge clk or negedge rst_n) begin

@@ -45,8 +45,10 @@ module lw_sq #(
     // COMMIT
     input  wire                cmt_st_valid,
     input  wire                cmt_st_thread,
-    input  wire [SQ_IDX_W-1:0] cmt_st_sq_idx,
-    output wire                cmt_st_ready,
+    input  wire [      SQ_IDX_W-1:0] cmt_st_sq_idx,
+    input  wire                      cmt_st_ready,
+    output wire                      cmt_st_open,
+    output wire [2*(SQ_IDX_W+1)-1:0] sq_cmt_pos,
 
     // COMMITTED STORES
     output wire            csb_cmt_valid,
@@ -171,7 +173,8 @@ module lw_sq #(
   wire cmt_ok = ent_valid[cmt_ent] && ~ent_committed[cmt_ent] &&
                 cmt_st_sq_idx == cmt_q[cmt_st_thread][SQ_IDX_W-1:0];
 
-  assign cmt_st_ready = rst_n && (~cmt_barrier || st_drained[cmt_st_thread]);
+  assign cmt_st_open = rst_n && (~cmt_barrier || st_drained[cmt_st_thread]);
+  assign sq_cmt_pos  = {cmt_q[1], cmt_q[0]};
 
   wire cmt_take = cmt_st_valid && cmt_st_ready && cmt_ok;
   assign sq_misuse = cmt_st_valid && cmt_st_ready && ~cmt_ok;

@@ -398,6 +398,7 @@ module lsq_bench #(
   int                        k_ld_issue;
   int                        k_st_issue;
   int                        k_cmt              [2];
+  int                        k_cmt_past;
   int                        k_csb_ready;
   int                        k_busy;
   int                        k_flush;
@@ -424,6 +425,9 @@ module lsq_bench #(
   int                        n_csb_take;
   int                        n_fence_refused;
   int                        n_fence_taken;
+  int                        n_cmt_st_held;
+  int                        n_cmt_ld_held;
+  int                        n_cmt_st_older;
   int                        n_misuse;
   int                        n_reset_first;
   int                        n_st_exc;
@@ -655,6 +659,7 @@ module lsq_bench #(
     k_ld_issue         = 70;
     k_st_issue         = 60;
     k_cmt[0]           = 60;
+    k_cmt_past         = 60;
     k_cmt[1]           = 60;
     k_csb_ready        = 70;
     k_busy             = 10;
@@ -980,8 +985,9 @@ module lsq_bench #(
     end
   endtask
 
-  // Commit walks each thread in program order and stops at the first operation that
-  // cannot retire, so a refused slot is never followed by a younger one of its thread.
+  // Commit walks each thread in program order. A flagged load or a FENCE, LR, SC or AMO
+  // that may be refused is sometimes followed by younger operations of its thread in the
+  // same cycle, which the block must then refuse with it.
   task automatic drive_commit();
     int ld_slots;
     bit st_used;
@@ -1024,6 +1030,8 @@ module lsq_bench #(
               cmt_ld_thread[ld_slots]                    = t[0];
               cmt_ld_lq_idx[ld_slots*LQ_IDX_W+:LQ_IDX_W] = lq[t][li].idx[LQ_IDX_W-1:0];
               ld_slots++;
+              li++;
+              if (chance(k_cmt_past)) continue;
             end
             break;
           end
@@ -1048,7 +1056,7 @@ module lsq_bench #(
           cmt_st_sq_idx = sq[t][si].idx[SQ_IDX_W-1:0];
           st_used       = 1'b1;
           si++;
-          if (sq[t][si-1].op != LW_SOP_STORE) break;
+          if (sq[t][si-1].op != LW_SOP_STORE && !chance(k_cmt_past)) break;
         end
       end
     end
@@ -1230,35 +1238,65 @@ module lsq_bench #(
     end
 
     // commit ready
-    for (int s = 0; s < 2; s++) begin
-      int   t;
-      int   i;
-      logic exp;
-      t   = cmt_ld_thread[s];
-      i   = find_ld_idx(t, cmt_ld_lq_idx[s*LQ_IDX_W+:LQ_IDX_W]);
-      exp = !(i >= 0 && lq[t][i].flag);
-      if (s == 1 && cmt_ld_valid[0] && cmt_ld_thread[0] == cmt_ld_thread[1])
-        exp = exp && exp_cmt_ld_ready[0];
-      exp_cmt_ld_ready[s] = exp;
-      if (cmt_ld_valid[s] && cmt_ld_ready[s] !== exp)
-        fail($sformatf("cmt_ld_ready[%0d] is %b, expected %b", s, cmt_ld_ready[s], exp));
-    end
+    // Each slot first qualifies on its own. A slot is then accepted when every older slot
+    // of its thread in this cycle qualifies, with the order taken from the model's program
+    // sequence numbers.
     begin
-      int   t;
-      int   i;
-      logic barrier;
-      logic drained;
-      t                = cmt_st_thread;
-      i                = find_st_idx(t, cmt_st_sq_idx);
-      barrier          = i >= 0 && sq[t][i].op != LW_SOP_STORE;
-      drained          = !has_committed(t) && !csb_thread_busy[t];
-      exp_cmt_st_ready = !barrier || drained;
+      logic   [1:0] ld_open;
+      logic         st_open;
+      longint       ld_seq     [2];
+      longint       st_seq;
+      bit     [1:0] ld_known;
+      bit           st_known;
+      bit           barrier;
+      for (int s = 0; s < 2; s++) begin
+        int t;
+        int i;
+        t           = cmt_ld_thread[s];
+        i           = find_ld_idx(t, cmt_ld_lq_idx[s*LQ_IDX_W+:LQ_IDX_W]);
+        ld_open[s]  = !(i >= 0 && lq[t][i].flag);
+        ld_known[s] = cmt_ld_valid[s] && i >= 0;
+        ld_seq[s]   = (i >= 0) ? lq[t][i].seq : 0;
+      end
+      begin
+        int t;
+        int i;
+        t        = cmt_st_thread;
+        i        = find_st_idx(t, cmt_st_sq_idx);
+        barrier  = i >= 0 && sq[t][i].op != LW_SOP_STORE;
+        st_open  = !barrier || (!has_committed(t) && !csb_thread_busy[t]);
+        st_known = cmt_st_valid && i >= 0;
+        st_seq   = (i >= 0) ? sq[t][i].seq : 0;
+        if (cmt_st_valid && barrier && sq[t][i].op == LW_SOP_FENCE) begin
+          if (st_open) n_fence_taken++;
+          else n_fence_refused++;
+        end
+      end
+      for (int s = 0; s < 2; s++) begin
+        logic exp;
+        bit   same_st;
+        exp = ld_open[s];
+        if (s == 1 && cmt_ld_valid[0] && cmt_ld_thread[0] == cmt_ld_thread[1])
+          exp = exp && ld_open[0];
+        same_st = ld_known[s] && st_known && cmt_ld_thread[s] == cmt_st_thread;
+        if (same_st && st_seq < ld_seq[s]) begin
+          exp = exp && st_open;
+          if (cmt_ld_valid[s]) n_cmt_st_older++;
+          if (cmt_ld_valid[s] && ld_open[s] && !st_open) n_cmt_ld_held++;
+        end
+        exp_cmt_ld_ready[s] = exp;
+        if (cmt_ld_valid[s] && cmt_ld_ready[s] !== exp)
+          fail($sformatf("cmt_ld_ready[%0d] is %b, expected %b", s, cmt_ld_ready[s], exp));
+      end
+      exp_cmt_st_ready = st_open;
+      for (int s = 0; s < 2; s++) begin
+        if (ld_known[s] && st_known && cmt_ld_thread[s] == cmt_st_thread && ld_seq[s] < st_seq) begin
+          exp_cmt_st_ready = exp_cmt_st_ready && ld_open[s];
+          if (st_open && !ld_open[s]) n_cmt_st_held++;
+        end
+      end
       if (cmt_st_valid && cmt_st_ready !== exp_cmt_st_ready)
         fail($sformatf("cmt_st_ready is %b, expected %b", cmt_st_ready, exp_cmt_st_ready));
-      if (cmt_st_valid && barrier && sq[t][i].op == LW_SOP_FENCE) begin
-        if (exp_cmt_st_ready) n_fence_taken++;
-        else n_fence_refused++;
-      end
     end
 
     // drain state and occupancy
@@ -1757,6 +1795,9 @@ module lsq_bench #(
     n_csb_take = 0;
     n_fence_refused = 0;
     n_fence_taken = 0;
+    n_cmt_st_held = 0;
+    n_cmt_ld_held = 0;
+    n_cmt_st_older = 0;
     n_misuse = 0;
     n_reset_first = 0;
     n_st_exc = 0;
@@ -1820,6 +1861,8 @@ module lsq_bench #(
         "tb_lsq %s: fence refused %0d taken %0d misuse %0d reset %0d st exc %0d replay %0d load commits %0d",
         NAME, n_fence_refused, n_fence_taken, n_misuse, n_reset_first, n_st_exc, n_st_replay,
         n_ld_commit);
+    $display("tb_lsq %s: commit store older than a load %0d, store held %0d, load held %0d", NAME,
+             n_cmt_st_older, n_cmt_st_held, n_cmt_ld_held);
     if (n_isolation == 0) fail("no cycle with thread 1 stalled and thread 0 dispatching");
     if (n_rule_refusal == 0) fail("no slot refused by the older-slot rule");
     if (n_fwd_full == 0 || n_fwd_partial == 0 || n_fwd_none == 0 || n_fwd_youngest == 0)
@@ -1831,6 +1874,10 @@ module lsq_bench #(
     if (n_ordv == 0 || n_flush == 0) fail("no order report or flush");
     if (n_csb_stall == 0 || n_csb_take == 0) fail("no CSB back-pressure");
     if (n_fence_refused == 0 || n_fence_taken == 0) fail("FENCE commit gating missed");
+    // A load behind a FENCE, LR, SC or AMO replays with order until that operation
+    // commits, so no performed load can follow a refused store slot yet and the load-held
+    // count stays zero.
+    if (n_cmt_st_older == 0 || n_cmt_st_held == 0) fail("commit slot ordering case missed");
     if (n_misuse == 0) fail("no interface misuse");
     if (n_reset_first < 3) fail("reset case missed");
     if (n_st_exc == 0 || n_st_replay == 0) fail("store exception or replay missed");
