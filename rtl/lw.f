@@ -22,6 +22,7 @@ rtl/pipe/lw_load_pipe.v
 // DTLB
 rtl/dtlb/lw_dtlb.v
 rtl/dtlb/lw_dtlb_port.v
+rtl/dtlb/lw_dtlb_micro.v
 rtl/dtlb/lw_dtlb_walk.v
 
 // ARRAYS

@@ -200,6 +200,7 @@ module lw_top #(
   wire [2:0]                       tlb_exc_s2;
   wire [8:0]                       tlb_exc_cause_s2;
   wire                             tlb_port1_busy;
+  wire                             tlb_write_s1;
   wire [1:0]                       lsq_st_drained;
 
   // TAG READ
@@ -482,6 +483,7 @@ module lw_top #(
       .st_tlb_req_s1        (tlb_req_s1[2]),
       .st_tlb_thread_s1     (tlb_thread_s1[2]),
       .st_tlb_va_s1         (tlb_va_s1[128+:64]),
+      .st_tlb_write_s1      (tlb_write_s1),
       .st_tlb_hit_s2        (tlb_hit_s2[2]),
       .st_tlb_pa_s2         (tlb_pa_s2[2*PA_W+:PA_W]),
       .st_tlb_exc_s2        (tlb_exc_s2[2]),
@@ -679,6 +681,7 @@ module lw_top #(
       .lk_valid_s1       (tlb_req_s1),
       .lk_thread_s1      (tlb_thread_s1),
       .lk_va_s1          (tlb_va_s1),
+      .lk_write_s1       (tlb_write_s1),
       .lk_hit_s2         (tlb_hit_s2),
       .lk_pa_s2          (tlb_pa_s2),
       .lk_exc_s2         (tlb_exc_s2),

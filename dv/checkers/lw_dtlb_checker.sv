@@ -6,14 +6,26 @@ module lw_dtlb_checker #(
     input logic rst_n,
 
     // LOOKUP
-    input logic [              2:0] valid_s2,
-    input logic [              2:0] thread_s2,
-    input logic [3*TLB_ENTRIES-1:0] match_s2,
+    input logic [              1:0] valid_s2,
+    input logic [              1:0] thread_s2,
+    input logic [2*TLB_ENTRIES-1:0] match_s2,
     input logic [  TLB_ENTRIES-1:0] ent_valid,
     input logic [  TLB_ENTRIES-1:0] ent_thread,
+    input logic [              2:0] lk_valid_s1,
     input logic [              2:0] lk_hit_s2,
     input logic [              2:0] lk_exc_s2,
     input logic                     port1_busy,
+
+    // STORE MICRO-TLB
+    input logic                     micro_valid_s2,
+    input logic                     micro_thread_s2,
+    input logic [              3:0] micro_match_s2,
+    input logic [              3:0] micro_ent_valid,
+    input logic [              3:0] micro_ent_thread,
+    input logic                     micro_miss_s2,
+    input logic                     refill_s1,
+    input logic                     refill_s2,
+    input logic                     sfence_fire,
 
     // SFENCE.VMA
     input logic [       1:0] st_drained,
@@ -127,12 +139,41 @@ module lw_dtlb_checker #(
       sfence_ready |-> sfence_valid && st_drained[sfence_thread])
   else $error("DTLB: sfence_ready before the stores of thread %0d drained", sfence_thread);
 
-  // LOOKUPS
-  a_no_port1_steal :
-  assert property (@(posedge clk) disable iff (!rst_n) !port1_busy)
-  else $error("DTLB: port1_busy with a separate store CAM port");
+  // STORE MICRO-TLB
+  a_refill_follows_miss :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_s1 |-> $past(micro_miss_s2))
+  else $error("DTLB: micro-TLB refill without a micro-TLB miss");
 
-  for (genvar p = 0; p < 3; p++) begin : g_port
+  a_refill_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_s1 |=> refill_s2)
+  else $error("DTLB: micro-TLB refill did not reach S2");
+
+  a_port1_busy_is_refill :
+  assert property (@(posedge clk) disable iff (!rst_n) port1_busy == refill_s1)
+  else $error("DTLB: port1_busy without a micro-TLB refill");
+
+  a_pipe1_off_during_refill :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_s1 |-> !lk_valid_s1[1])
+  else $error("DTLB: pipe 1 looked up while the micro-TLB refill held port 1");
+
+  a_micro_cleared_by_sfence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfence_fire |=> (micro_ent_valid & ~(micro_ent_thread ^ {4{$past(sfence_thread)}})) == 4'b0000)
+  else $error("DTLB: micro-TLB entry of thread %0d kept over its SFENCE.VMA", $past(sfence_thread));
+
+  a_micro_own_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      micro_valid_s2 |-> (micro_match_s2 & ~(micro_ent_valid & ~(micro_ent_thread ^ {4{micro_thread_s2}}))) == 4'b0000)
+  else $error("DTLB: micro-TLB matched an entry of the other thread or an invalid one");
+
+  a_micro_single_match :
+  assert property (@(posedge clk) disable iff (!rst_n) micro_valid_s2 |-> $onehot0(micro_match_s2))
+  else $error("DTLB: micro-TLB matched more than one entry");
+
+  cover property (@(posedge clk) disable iff (!rst_n) refill_s2 && micro_miss_s2);
+
+  // LOOKUPS
+  for (genvar p = 0; p < 2; p++) begin : g_port
     wire [TLB_ENTRIES-1:0] port_match = match_s2[p*TLB_ENTRIES+:TLB_ENTRIES];
     wire [TLB_ENTRIES-1:0] own = ent_valid & ~(ent_thread ^{TLB_ENTRIES{thread_s2[p]}});
 
@@ -144,6 +185,9 @@ module lw_dtlb_checker #(
     assert property (@(posedge clk) disable iff (!rst_n) valid_s2[p] |-> $onehot0(port_match))
     else $error("DTLB: port %0d matched more than one entry", p);
 
+  end
+
+  for (genvar p = 0; p < 3; p++) begin : g_answer
     a_hit_or_exc :
     assert property (@(posedge clk) disable iff (!rst_n) !(lk_hit_s2[p] && lk_exc_s2[p]))
     else $error("DTLB: port %0d answered hit and exception together", p);
@@ -162,9 +206,19 @@ bind lw_dtlb lw_dtlb_checker #(
     .match_s2         (match_s2),
     .ent_valid        (ent_valid),
     .ent_thread       (ent_thread),
+    .lk_valid_s1      (lk_valid_s1),
     .lk_hit_s2        (lk_hit_s2),
     .lk_exc_s2        (lk_exc_s2),
     .port1_busy       (port1_busy),
+    .micro_valid_s2   (u_micro.valid_s2),
+    .micro_thread_s2  (u_micro.thread_s2),
+    .micro_match_s2   (u_micro.match_s2),
+    .micro_ent_valid  (u_micro.ent_valid),
+    .micro_ent_thread (u_micro.ent_thread),
+    .micro_miss_s2    (u_micro.miss_s2),
+    .refill_s1        (refill_s1),
+    .refill_s2        (refill_s2),
+    .sfence_fire      (sfence_fire),
     .st_drained       (st_drained),
     .sfence_valid     (sfence_valid),
     .sfence_thread    (sfence_thread),

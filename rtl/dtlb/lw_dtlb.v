@@ -1,4 +1,4 @@
-// Data TLB: fully associative Sv39 entries shared by both threads, three lookup ports.
+// Data TLB: fully associative Sv39 entries shared by both threads, two lookup ports and the store micro-TLB.
 module lw_dtlb #(
     parameter TLB_ENTRIES = 32,
     parameter PA_W        = 44,
@@ -18,6 +18,7 @@ module lw_dtlb #(
     input  wire [       2:0] lk_valid_s1,
     input  wire [       2:0] lk_thread_s1,
     input  wire [     191:0] lk_va_s1,
+    input  wire              lk_write_s1,      // access kind of the store pipe lookup
     output wire [       2:0] lk_hit_s2,
     output wire [3*PA_W-1:0] lk_pa_s2,
     output wire [       2:0] lk_exc_s2,
@@ -55,8 +56,7 @@ module lw_dtlb #(
   `include "lw_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam PORTS = 3;
-  localparam STORE_PORT = 2;
+  localparam PORTS = 2;
   localparam IDX_W = (TLB_ENTRIES > 1) ? $clog2(TLB_ENTRIES) : 1;
   localparam VPN_W = 27;
   localparam integer LAST_IDX = TLB_ENTRIES - 1;
@@ -102,6 +102,19 @@ module lw_dtlb #(
   reg  [            IDX_W-1:0] free_idx;
   reg  [            IDX_W-1:0] rr_ptr;
 
+  // PORT 1 SHARING
+  // The micro-TLB refill takes port 1 for one cycle. Pipe 1 is held off in that cycle
+  // through port1_busy, which is a register, so the two never meet.
+  wire                         refill_s1;
+  wire                         refill_thread_s1;
+  wire [                 63:0] refill_va_s1;
+  wire                         refill_s2;
+  wire [            PORTS-1:0] cam_valid_s1 = {lk_valid_s1[1] | refill_s1, lk_valid_s1[0]};
+  wire [            PORTS-1:0] cam_thread_s1 = {
+    refill_s1 ? refill_thread_s1 : lk_thread_s1[1], lk_thread_s1[0]
+  };
+  wire [         PORTS*64-1:0] cam_va_s1 = {refill_s1 ? refill_va_s1 : lk_va_s1[64+:64], lk_va_s1[0+:64]};
+
   // S1 CAM
   reg  [PORTS*TLB_ENTRIES-1:0] match_s1;
 
@@ -113,8 +126,8 @@ module lw_dtlb #(
     reg     [ASID_W-1:0] asid;
     match_s1 = {PORTS * TLB_ENTRIES{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
-      thread = lk_thread_s1[p];
-      vpn    = lk_va_s1[64*p+12+:VPN_W];
+      thread = cam_thread_s1[p];
+      vpn    = cam_va_s1[64*p+12+:VPN_W];
       asid   = ctx_asid[thread*ASID_W+:ASID_W];
       for (e = 0; e < TLB_ENTRIES; e = e + 1) begin
         match_s1[p*TLB_ENTRIES+e] = ent_valid[e] && (ent_thread[e] == thread) &&
@@ -138,14 +151,14 @@ module lw_dtlb #(
       thread_s2 <= {PORTS{1'b0}};
       match_s2  <= {PORTS * TLB_ENTRIES{1'b0}};
     end else begin
-      valid_s2  <= lk_valid_s1;
-      thread_s2 <= lk_thread_s1;
+      valid_s2  <= cam_valid_s1;
+      thread_s2 <= cam_thread_s1;
       match_s2  <= match_s1 & ~{PORTS{ent_change}};
     end
   end
 
   always @(posedge clk) begin
-    va_s2 <= lk_va_s1;
+    va_s2 <= cam_va_s1;
   end
 
   // S2 ENTRY SELECT
@@ -183,17 +196,19 @@ module lw_dtlb #(
   wire [         5:0] fault_cause;
   wire [   PORTS-1:0] miss_s2;
   wire [   PORTS-1:0] fault_take_s2;
+  wire                micro_thread_s2;
+  wire                micro_take_s2;
 
   genvar gp;
   generate
     for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_port
       lw_dtlb_port #(
           .PA_W  (PA_W),
-          .ASID_W(ASID_W),
-          .STORE (gp == STORE_PORT)
+          .ASID_W(ASID_W)
       ) u_port (
           .valid_s2       (valid_s2[gp]),
           .thread_s2      (thread_s2[gp]),
+          .write_s2       (1'b0),
           .va_s2          (va_s2[64*gp+:64]),
           .hit_any_s2     (hit_any_s2[gp]),
           .ppn_s2         (sel_ppn_s2[gp*PPN_W+:PPN_W]),
@@ -219,8 +234,46 @@ module lw_dtlb #(
     end
   endgenerate
 
-  // The store pipe has its own CAM port, so pipe 1 never gives up an issue slot.
-  assign port1_busy = 1'b0;
+  // STORE MICRO-TLB
+  lw_dtlb_micro #(
+      .PA_W  (PA_W),
+      .ASID_W(ASID_W)
+  ) u_micro (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx_satp_mode   (ctx_satp_mode),
+      .ctx_asid        (ctx_asid),
+      .ctx_priv        (ctx_priv),
+      .ctx_sum         (ctx_sum),
+      .ctx_mxr         (ctx_mxr),
+      .lk_valid_s1     (lk_valid_s1[2]),
+      .lk_thread_s1    (lk_thread_s1[2]),
+      .lk_va_s1        (lk_va_s1[128+:64]),
+      .lk_write_s1     (lk_write_s1),
+      .lk_hit_s2       (lk_hit_s2[2]),
+      .lk_pa_s2        (lk_pa_s2[2*PA_W+:PA_W]),
+      .lk_exc_s2       (lk_exc_s2[2]),
+      .lk_exc_cause_s2 (lk_exc_cause_s2[6+:3]),
+      .thread_s2       (micro_thread_s2),
+      .fault_take_s2   (micro_take_s2),
+      .fault_valid     (fault_valid),
+      .fault_asid      (fault_asid),
+      .fault_vpn       (fault_vpn),
+      .fault_cause     (fault_cause),
+      .refill_s1       (refill_s1),
+      .refill_thread_s1(refill_thread_s1),
+      .refill_va_s1    (refill_va_s1),
+      .refill_s2       (refill_s2),
+      .refill_hit_s2   (hit_any_s2[1]),
+      .refill_ppn_s2   (sel_ppn_s2[PPN_W+:PPN_W]),
+      .refill_level_s2 (sel_level_s2[2+:2]),
+      .refill_perm_s2  (sel_perm_s2[8+:8]),
+      .refill_over_s2  (sel_over_s2[1]),
+      .sfence_fire     (sfence_fire),
+      .sfence_thread   (sfence_thread)
+  );
+
+  assign port1_busy = refill_s1;
 
   // WALKS AND KEPT FAULTS
   lw_dtlb_walk #(
@@ -229,10 +282,10 @@ module lw_dtlb #(
       .clk              (clk),
       .rst_n            (rst_n),
       .ctx_asid         (ctx_asid),
-      .miss_s2          (miss_s2),
-      .thread_s2        (thread_s2),
-      .va_s2            (va_s2),
-      .fault_take_s2    (fault_take_s2),
+      .miss_s2          ({1'b0, miss_s2}),
+      .thread_s2        ({micro_thread_s2, thread_s2}),
+      .va_s2            ({64'd0, va_s2}),
+      .fault_take_s2    ({micro_take_s2, fault_take_s2[1] && !refill_s2, fault_take_s2[0]}),
       .sfence_fire      (sfence_fire),
       .sfence_thread    (sfence_thread),
       .sfence_asid_valid(sfence_asid_valid),

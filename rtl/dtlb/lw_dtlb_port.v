@@ -1,11 +1,11 @@
 // DTLB S2 answer of one lookup port: physical address, permission and fault checks.
 module lw_dtlb_port #(
     parameter PA_W   = 44,
-    parameter ASID_W = 16,
-    parameter STORE  = 0
+    parameter ASID_W = 16
 ) (
     input wire             valid_s2,
     input wire             thread_s2,
+    input wire             write_s2,     // W and D needed, else R (or X with MXR)
     input wire [     63:0] va_s2,
     input wire             hit_any_s2,
     input wire [PA_W-13:0] ppn_s2,
@@ -60,7 +60,7 @@ module lw_dtlb_port #(
 
   // PERMISSIONS
   wire readable = perm_s2[LW_PTE_R] || (perm_s2[LW_PTE_X] && mxr);
-  wire access_ok = STORE ? (perm_s2[LW_PTE_W] && perm_s2[LW_PTE_D]) : readable;
+  wire access_ok = write_s2 ? (perm_s2[LW_PTE_W] && perm_s2[LW_PTE_D]) : readable;
   wire user_ok = perm_s2[LW_PTE_U] ? (priv == LW_PRIV_U || sum) : (priv != LW_PRIV_U);
   wire perm_ok = access_ok && user_ok && perm_s2[LW_PTE_A];
 

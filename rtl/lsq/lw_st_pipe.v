@@ -30,6 +30,7 @@ module lw_st_pipe #(
     output wire            st_tlb_req_s1,
     output wire            st_tlb_thread_s1,
     output wire [    63:0] st_tlb_va_s1,
+    output wire            st_tlb_write_s1,
     input  wire            st_tlb_hit_s2,
     input  wire [PA_W-1:0] st_tlb_pa_s2,
     input  wire            st_tlb_exc_s2,
@@ -84,6 +85,7 @@ module lw_st_pipe #(
   assign st_misuse = st_iss_valid && rst_n && ~s1_ok;
   assign st_tlb_req_s1 = s1_ok && sq_rd_op == LW_SOP_STORE;
   assign st_tlb_thread_s1 = st_iss_thread;
+  assign st_tlb_write_s1 = sq_rd_op != LW_SOP_LR;
   assign st_tlb_va_s1     = st_iss_base + {{(64 - LW_IMM_W) {st_iss_offset[LW_IMM_W-1]}}, st_iss_offset};
 
   // S2 REGISTERS

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/dtlb/lw_dtlb_port.v
+rtl/dtlb/lw_dtlb_micro.v
 rtl/dtlb/lw_dtlb_walk.v
 rtl/dtlb/lw_dtlb.v
 dv/checkers/lw_dtlb_checker.sv

@@ -58,6 +58,7 @@ module tb_dtlb;
   wire  [         2:0] lk_exc_s2;
   wire  [         8:0] lk_exc_cause_s2;
   wire                 port1_busy;
+  logic                lk_w = 1'b1;  // access kind of the store port
 
   // SFENCE.VMA
   logic [         1:0] st_drained;
@@ -97,6 +98,7 @@ module tb_dtlb;
       .lk_valid_s1      (lk_valid_s1),
       .lk_thread_s1     (lk_thread_s1),
       .lk_va_s1         (lk_va_s1),
+      .lk_write_s1      (lk_w),
       .lk_hit_s2        (lk_hit_s2),
       .lk_pa_s2         (lk_pa_s2),
       .lk_exc_s2        (lk_exc_s2),
@@ -376,9 +378,11 @@ module tb_dtlb;
   end
 
   // LOOKUP DRIVERS
+  // Pipe 1 issues no lookup while the micro-TLB refill holds its port.
   task automatic lookup(input int port, input bit thread, input logic [63:0] va, output bit hit,
                         output bit exc, output logic [2:0] cause, output logic [PA_W-1:0] pa);
     @(negedge clk);
+    while (port == 1 && port1_busy) @(negedge clk);
     lk_v[port] = 1'b1;
     lk_t[port] = thread;
     lk_a[port] = va;
@@ -411,7 +415,7 @@ module tb_dtlb;
       end
       repeat ($urandom_range(0, 2)) @(negedge clk);
     end
-    ref_translate(thread, va, port == 2, exp_exc, exp_cause, exp_pa);
+    ref_translate(thread, va, port == 2 && lk_w, exp_exc, exp_cause, exp_pa);
     if (exc != exp_exc || (exc && cause != exp_cause) || (!exc && pa != exp_pa)) begin
       $fatal(
           1,
@@ -435,7 +439,7 @@ module tb_dtlb;
     forever begin
       @(negedge clk);
       if (pending && (lk_hit_s2[port] || lk_exc_s2[port])) begin
-        ref_translate(thread, va, port == 2, exp_exc, exp_cause, exp_pa);
+        ref_translate(thread, va, port == 2 && lk_w, exp_exc, exp_cause, exp_pa);
         if (lk_hit_s2[port] && lk_exc_s2[port] || lk_exc_s2[port] != exp_exc ||
             (exp_exc && lk_exc_cause_s2[port*3+:3] != exp_cause) ||
             (!exp_exc && lk_pa_s2[port*PA_W+:PA_W] != exp_pa)) begin
@@ -454,11 +458,17 @@ module tb_dtlb;
     lk_v[port] = 1'b0;
   endtask
 
+  // The store port may miss its micro-TLB on a page the DTLB holds, so there a first-lookup
+  // answer is expected only of the DTLB: the page is answered without a walk.
   task automatic access_expect(input int port, input bit thread, input logic [63:0] va,
                                input bit first_hit, input string what);
     int tries;
+    int walks_before;
+    walks_before = walks_total;
     access (port, thread, va, tries);
-    if (first_hit && tries != 1) begin
+    if (port == 2 && first_hit) begin
+      if (walks_total != walks_before) $fatal(1, "tb_dtlb: %s: store port walked a held page", what);
+    end else if (first_hit && tries != 1) begin
       $fatal(1, "tb_dtlb: %s: expected an answer on the first lookup, took %0d", what, tries);
     end
     if (!first_hit && tries == 1) begin
@@ -652,6 +662,70 @@ module tb_dtlb;
       ctx_sum_of[t]  = 1'($urandom_range(0, 1));
       ctx_mxr_of[t]  = 1'($urandom_range(0, 1));
     end
+  endtask
+
+  // STORE MICRO-TLB DRIVERS
+  // Looks one page up on the store port in six consecutive cycles, starting with a micro-TLB
+  // miss on a page the DTLB holds. The refill must take port 1 in the third cycle only, the
+  // first four lookups miss, and the last two hit.
+  task automatic micro_burst(input bit thread, input logic [63:0] va);
+    logic [5:0] hits;
+    logic [7:0] busy;
+    bit         exp_exc;
+    logic [2:0] exp_cause;
+    logic [PA_W-1:0] exp_pa;
+    int         walks_before;
+    walks_before = walks_total;
+    ref_translate(thread, va, lk_w, exp_exc, exp_cause, exp_pa);
+    if (exp_exc) $fatal(1, "tb_dtlb: micro burst on a faulting page");
+    for (int c = 0; c < 8; c++) begin
+      @(negedge clk);
+      if (c >= 1 && c <= 6) hits[c-1] = lk_hit_s2[2] && lk_pa_s2[2*PA_W+:PA_W] == exp_pa;
+      if (c >= 1 && c <= 6 && lk_exc_s2[2]) $fatal(1, "tb_dtlb: micro burst answered an exception");
+      busy[c]  = port1_busy;
+      lk_v[2]  = c < 6;
+      lk_t[2]  = thread;
+      lk_a[2]  = va;
+    end
+    lk_v[2] = 1'b0;
+    if (hits != 6'b110000 || busy != 8'b0000_0100) begin
+      $fatal(1, "tb_dtlb: micro burst va %h: hits %b busy %b, expected 110000 and 00000100", va,
+             hits, busy);
+    end
+    expect_eq(walks_total, walks_before, "walks of a micro burst");
+  endtask
+
+  // One store-port lookup that must hit the micro-TLB at once, with port 1 left alone.
+  task automatic micro_hit(input bit thread, input logic [63:0] va, input string what);
+    bit              hit;
+    bit              exc;
+    logic [     2:0] cause;
+    logic [PA_W-1:0] pa;
+    bit              exp_exc;
+    logic [     2:0] exp_cause;
+    logic [PA_W-1:0] exp_pa;
+    lookup(2, thread, va, hit, exc, cause, pa);
+    ref_translate(thread, va, lk_w, exp_exc, exp_cause, exp_pa);
+    if (!(hit || exc) || exc != exp_exc || (exc && cause != exp_cause) || (!exc && pa != exp_pa)) begin
+      $fatal(1, "tb_dtlb: %s: hit %0d exc %0d cause %0d pa %h, expected exc %0d cause %0d pa %h",
+             what, hit, exc, cause, pa, exp_exc, exp_cause, exp_pa);
+    end
+    repeat (2) begin
+      @(negedge clk);
+      if (port1_busy) $fatal(1, "tb_dtlb: %s: port 1 taken after a micro-TLB hit", what);
+    end
+    n_checks++;
+  endtask
+
+  // One store-port lookup that must miss the micro-TLB.
+  task automatic micro_miss(input bit thread, input logic [63:0] va, input string what);
+    bit              hit;
+    bit              exc;
+    logic [     2:0] cause;
+    logic [PA_W-1:0] pa;
+    lookup(2, thread, va, hit, exc, cause, pa);
+    if (hit || exc) $fatal(1, "tb_dtlb: %s: store port answered from a cleared micro-TLB", what);
+    n_checks++;
   endtask
 
   // TEST SEQUENCE
@@ -1044,6 +1118,69 @@ module tb_dtlb;
     ready_pct = 75;
     lat_lo    = 1;
     lat_hi    = 10;
+
+    // STORE MICRO-TLB
+    set_ctx(0, LW_SATP_SV39, 16'd5, LW_PRIV_S, 1'b0, 1'b0);
+    set_ctx(1, LW_SATP_SV39, 16'd9, LW_PRIV_S, 1'b0, 1'b0);
+    sfence_all();
+    map(0, 0, 16'd5, 0, 64'h0000_0000_7C00_0000, 44'h0_0000_C000, P_RWAD);
+    map(0, 0, 16'd5, 0, 64'h0000_0000_7C00_1000, 44'h0_0000_C001, P_V | P_R | P_A);
+    map(0, 0, 16'd5, 0, 64'h0000_0000_7C00_2000, 44'h0_0000_C002, P_RWAD);
+    map(0, 0, 16'd5, 1, 64'h0000_0000_7C20_0000, 44'h0_0000_C200, P_RWAD);
+    map(1, 0, 16'd9, 0, 64'h0000_0000_7C00_0000, 44'h0_0000_D000, P_RWAD);
+    access (0, 1'b0, 64'h0000_0000_7C00_0010, tries);
+    micro_burst(1'b0, 64'h0000_0000_7C00_0018);
+    micro_hit(1'b0, 64'h0000_0000_7C00_0FF8, "micro-TLB holds the page");
+
+    // a store that misses both starts one walk through the refill
+    count = walks_total;
+    access_expect(2, 1'b0, 64'h0000_0000_7C00_2008, 1'b0, "store misses both");
+    expect_eq(walks_total - count, 1, "walks of a store that misses both");
+    micro_hit(1'b0, 64'h0000_0000_7C00_2010, "store page after its walk");
+
+    // a superpage fills one entry for the whole 2 MiB
+    access (2, 1'b0, 64'h0000_0000_7C20_0000, tries);
+    micro_hit(1'b0, 64'h0000_0000_7C3F_F008, "superpage in the micro-TLB");
+
+    // read permission for the atomics: R is enough, W and D are not checked
+    lk_w = 1'b0;
+    access (2, 1'b0, 64'h0000_0000_7C00_1008, tries);
+    micro_hit(1'b0, 64'h0000_0000_7C00_1010, "read lookup on a read-only page");
+    lk_w = 1'b1;
+    micro_hit(1'b0, 64'h0000_0000_7C00_1010, "write lookup on a read-only page");
+
+    // the other thread's SFENCE.VMA and context leave the entries alone
+    sfence(1'b1, 1'b0, '0, 1'b0, '0);
+    set_ctx(1, LW_SATP_SV39, 16'd10, LW_PRIV_S, 1'b0, 1'b0);
+    micro_hit(1'b0, 64'h0000_0000_7C00_0020, "other thread's SFENCE.VMA");
+    set_ctx(1, LW_SATP_SV39, 16'd9, LW_PRIV_S, 1'b0, 1'b0);
+
+    // SFENCE.VMA of the thread clears every entry of the thread, named or not
+    sfence(1'b0, 1'b0, '0, 1'b1, 64'h0000_0000_7F00_0000);
+    micro_miss(1'b0, 64'h0000_0000_7C00_0028, "SFENCE.VMA of another page");
+    count = walks_total;
+    access (2, 1'b0, 64'h0000_0000_7C00_0028, tries);
+    expect_eq(walks_total, count, "walks after an SFENCE.VMA of another page");
+
+    // a context change of the thread clears its entries too
+    micro_hit(1'b0, 64'h0000_0000_7C00_0030, "before the context change");
+    set_asid(1'b0, 16'd6);
+    set_asid(1'b0, 16'd5);
+    micro_miss(1'b0, 64'h0000_0000_7C00_0030, "ASID changed and back");
+    access (2, 1'b0, 64'h0000_0000_7C00_0030, tries);
+    set_ctx(0, LW_SATP_SV39, 16'd5, LW_PRIV_S, 1'b1, 1'b0);
+    set_ctx(0, LW_SATP_SV39, 16'd5, LW_PRIV_S, 1'b0, 1'b0);
+    micro_miss(1'b0, 64'h0000_0000_7C00_0030, "SUM changed and back");
+
+    // the page loses its D bit, then moves, and the store follows each SFENCE.VMA
+    access (2, 1'b0, 64'h0000_0000_7C00_0038, tries);
+    map(0, 0, 16'd5, 0, 64'h0000_0000_7C00_0000, 44'h0_0000_C000, P_V | P_R | P_W | P_A);
+    sfence(1'b0, 1'b0, '0, 1'b1, 64'h0000_0000_7C00_0000);
+    access_expect(2, 1'b0, 64'h0000_0000_7C00_0040, 1'b0, "store to a page without D");
+    map(0, 0, 16'd5, 0, 64'h0000_0000_7C00_0000, 44'h0_0000_C0F0, P_RWAD);
+    sfence(1'b0, 1'b0, '0, 1'b1, 64'h0000_0000_7C00_0000);
+    access_expect(2, 1'b0, 64'h0000_0000_7C00_0048, 1'b0, "store after SFENCE.VMA of its page");
+    micro_hit(1'b0, 64'h0000_0000_7C00_0050, "new translation in the micro-TLB");
 
     // FULL ARRAY CLEARED BY RESET
     // Every entry is filled with a known page, so a valid bit that survives reset shows as a hit.
