@@ -151,7 +151,9 @@ ld_rsp_data        out 2*64          result, sign- or zero-extended to 64 bits
 ================== === ============= =====================================================
 
 A load issued in cycle t on a pipe answers on the same pipe's response port in cycle
-t+4, exactly, unless it is flushed first. The address is ``base + offset``. A load
+t+4, exactly, unless it is flushed first. ``iss_ld_ready[0]`` is high in every cycle
+after reset. ``iss_ld_ready[1]`` is low only in the cycles in which the store
+micro-TLB reads the DTLB (see the thread context section). The address is ``base + offset``. A load
 may be issued again after a replay, as often as the core likes, and a replayed load
 keeps its LQ entry. An issue to an LQ entry that holds no load is ignored, gives no
 response and sets the core interface bit of STATUS.
@@ -365,6 +367,30 @@ committed store left in the block. It invalidates that thread's entries matching
 ASID (global entries are kept when an ASID is given) and the address, discards the
 answers of that thread's walks already in flight, and forgets the kept fault. The
 other thread is never affected.
+
+Stores translate through a 4-entry store micro-TLB, tagged by thread and ASID, which
+is refilled from the DTLB through the lookup port of load pipe 1. It applies the
+same checks as the DTLB (W and D, U with SUM, A, the PPN range) and delivers the
+thread's kept fault in the same way. In Sv39 the store port behaves as follows:
+
+* A store issued in cycle t whose page is not in the micro-TLB replays with tlb_miss.
+  In cycle t+2 the micro-TLB reads the DTLB, and ``iss_ld_ready[1]`` is low for that
+  one cycle. This holds for every issued store, also one that is flushed or crosses a
+  line.
+* A store of the same thread to the same 4 KiB page number (VA bits 38:12) issued in
+  cycle t+1, t+2 or t+3 after such a store also replays if it misses, and takes no
+  cycle of pipe 1.
+* If the DTLB holds the page, a store of the thread to that page issued in cycle t+4
+  or later finds it in the micro-TLB.
+* If the DTLB misses too, a walk request is sent as for a load. Once the walk has been
+  answered, the next store to the page misses the micro-TLB once more and refills it
+  as above.
+* SFENCE.VMA of a thread clears every micro-TLB entry of that thread at the end of
+  the cycle in which ``sfence_ready`` is high. A change of any ``ctx_*`` input of a
+  thread clears its entries at the end of the cycle in which the new value is first
+  seen. The other thread's entries are kept.
+
+Stores in Bare mode or in M-mode do not use the micro-TLB.
 
 Configuration bus and registers
 -------------------------------
