@@ -145,6 +145,7 @@ module lsq_bench #(
   logic                      st_tlb_req_s1;
   logic                      st_tlb_thread_s1;
   logic [              63:0] st_tlb_va_s1;
+  logic                      st_tlb_write_s1;
   logic                      st_tlb_hit_s2;
   logic [          PA_W-1:0] st_tlb_pa_s2;
   logic                      st_tlb_exc_s2;
@@ -245,6 +246,7 @@ module lsq_bench #(
       .st_tlb_req_s1       (st_tlb_req_s1),
       .st_tlb_thread_s1    (st_tlb_thread_s1),
       .st_tlb_va_s1        (st_tlb_va_s1),
+      .st_tlb_write_s1     (st_tlb_write_s1),
       .st_tlb_hit_s2       (st_tlb_hit_s2),
       .st_tlb_pa_s2        (st_tlb_pa_s2),
       .st_tlb_exc_s2       (st_tlb_exc_s2),
@@ -1213,6 +1215,7 @@ module lsq_bench #(
         fail("st_tlb_req_s1 wrong for an issued store");
       if (st_tlb_req_s1 && (st_tlb_va_s1 !== st_iss_va || st_tlb_thread_s1 !== st_iss_thread))
         fail($sformatf("st_tlb_va_s1 is %h, expected %h", st_tlb_va_s1, st_iss_va));
+      if (st_tlb_req_s1 && st_tlb_write_s1 !== 1'b1) fail("store translated without write permission");
     end else if (st_tlb_req_s1 !== 1'b0) fail("st_tlb_req_s1 without a store");
     begin
       int due;
