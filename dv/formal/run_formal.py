@@ -12,6 +12,15 @@ import time
 
 HERE = pathlib.Path("dv/formal")
 RTL_COPY = "rtl"
+# The .sby files name the RTL copy under the default build folder. Every run rewrites that
+# prefix, so a proof never reads a copy left by another build folder.
+SBY_RTL = f"build/formal/{RTL_COPY}/"
+
+
+def stage_sby(sby, rtl, dest):
+    dest.parent.mkdir(parents=True, exist_ok=True)
+    dest.write_text(sby.read_text().replace(SBY_RTL, f"{rtl}/"))
+    return dest
 
 
 def read_list(path):
@@ -77,7 +86,8 @@ def prove(args):
         print("error: no proofs found")
         return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = {sby: pool.submit(run_sby, sby, build / sby.stem, args.timeout) for sby in proofs}
+        staged = {sby: stage_sby(sby, build / RTL_COPY, build / "sby" / sby.name) for sby in proofs}
+        runs = {sby: pool.submit(run_sby, staged[sby], build / sby.stem, args.timeout) for sby in proofs}
     failed = known = 0
     for sby in proofs:
         name = f"formal_{sby.stem}"
@@ -126,10 +136,7 @@ def mutants(args):
             print(f"ERROR {name}: pattern matched {count} times in {source}")
             continue
         target.write_text(changed)
-        sby_text = (HERE / f"{proof}.sby").read_text()
-        sby_text = sby_text.replace(f"{args.build}/{RTL_COPY}/", f"{root}/{RTL_COPY}/")
-        sby = root / f"{proof}.sby"
-        sby.write_text(sby_text)
+        sby = stage_sby(HERE / f"{proof}.sby", root / RTL_COPY, root / f"{proof}.sby")
         runs[name] = (proof, root, pool.submit(run_sby, sby, root / "run", args.timeout))
     pool.shutdown(wait=True)
     for name, (proof, root, run) in runs.items():
