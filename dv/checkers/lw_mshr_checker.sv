@@ -1,5 +1,6 @@
 module lw_mshr_checker #(
     parameter MSHRS          = 16,
+    parameter TARGETS        = 8,
     parameter FILL_BUFFERS   = 4,
     parameter LQ_IDX_W       = 5,
     parameter MSHR_IDX_W     = 4,
@@ -9,7 +10,9 @@ module lw_mshr_checker #(
     parameter TAG_W          = 32,
     parameter LINE_W         = 38,
     parameter GNT_WAIT_MAX   = 256,
-    parameter TARGET_AGE_MAX = 20000
+    parameter TARGET_AGE_MAX = 20000,
+    parameter ANSWER_BOUND   = FILL_BUFFERS * TARGETS,
+    parameter TGT_W          = 1 + LQ_IDX_W + ROB_W + 6 + 2 + 1
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -45,7 +48,14 @@ module lw_mshr_checker #(
     input logic                           vic_req_valid,
     input logic [         MSHR_IDX_W-1:0] vic_req_mshr,
     input logic                           fb_hold         [FILL_BUFFERS],
-    input logic [         MSHR_IDX_W-1:0] fb_src          [FILL_BUFFERS]
+    input logic [         MSHR_IDX_W-1:0] fb_src          [FILL_BUFFERS],
+    input logic [     2*FILL_BUFFERS-1:0] fb_present,
+    input logic [       FILL_BUFFERS-1:0] fb_nodata,
+    input logic [              MSHRS-1:0] mshr_open,
+    input logic [      MSHRS*TARGETS-1:0] mshr_tlive,
+    input logic [              TGT_W-1:0] mshr_tdata      [MSHRS*TARGETS],
+    input logic [            TARGETS-1:0] fb_tlive        [FILL_BUFFERS],
+    input logic [              TGT_W-1:0] fb_tdata        [FILL_BUFFERS*TARGETS]
 );
 
   localparam MK_TARGET = 2'd1;
@@ -78,9 +88,19 @@ module lw_mshr_checker #(
   end
 
   // TARGETS ANSWERED ONCE OR CANCELLED
+  // A target is also answered within ANSWER_BOUND cycles of its fill completing, which is
+  // when its fill buffer holds both beats or a Grant without data. A flush that cancels it
+  // clears its slot at that edge, so every live slot belongs to an open target. An MSHR in
+  // its fill keeps a stale copy of the targets it handed to the fill buffer, so only open
+  // MSHRs are checked.
+  localparam int ROB_LSB = TGT_W - ROB_W - 9;
+
   logic   [           1:0] s4_thread;
   logic   [2*LQ_IDX_W-1:0] s4_lq;
   logic   [   2*ROB_W-1:0] s4_rob;
+  logic   [  2*LINE_W-1:0] s4_line;
+  logic   [    LINE_W-1:0] open_line       [2][1<<LQ_IDX_W];
+  int                      open_wait       [2][1<<LQ_IDX_W];
   logic                    s4_flush;
   logic                    s4_flush_thread;
   logic   [     ROB_W-1:0] s4_flush_rob;
@@ -88,6 +108,25 @@ module lw_mshr_checker #(
   logic   [     ROB_W-1:0] open_rob        [2][1<<LQ_IDX_W];
   longint                  open_age        [2][1<<LQ_IDX_W];
   longint                  cycle;
+
+  function automatic logic line_filled(logic [LINE_W-1:0] line);
+    for (int f = 0; f < FILL_BUFFERS; f++)
+      if (fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == line && (fb_present[2*f+:2] == 2'b11 || fb_nodata[f]))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A slot written in S3 is live one cycle before its S4 answer opens the target.
+  function automatic logic slot_owned(logic [TGT_W-1:0] tgt);
+    logic             t;
+    logic [LQ_IDX_W-1:0] i;
+    t = tgt[0];
+    i = tgt[1+:LQ_IDX_W];
+    if (open_tgt[t][i] && open_rob[t][i] == tgt[ROB_LSB+:ROB_W]) return 1'b1;
+    for (int p = 0; p < 2; p++)
+      if (rsp_valid_s4[p] && s4_thread[p] == t && s4_lq[p*LQ_IDX_W+:LQ_IDX_W] == i) return 1'b1;
+    return 1'b0;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,9 +138,52 @@ module lw_mshr_checker #(
       s4_thread <= req_thread_s3;
       s4_lq <= req_lq_idx_s3;
       s4_rob <= req_rob_s3;
+      s4_line <= {req_pa_s3[PA_W+6+:LINE_W], req_pa_s3[6+:LINE_W]};
       s4_flush <= flush_valid;
       s4_flush_thread <= flush_thread;
       s4_flush_rob <= flush_rob;
+
+      foreach (open_tgt[t, i]) begin
+        if (open_tgt[t][i]) begin
+          assert (open_wait[t][i] <= ANSWER_BOUND)
+          else
+            $error(
+                "lw_mshr: target thread %0d lq %0d waits %0d cycles after its fill",
+                t,
+                i,
+                open_wait[t][i]
+            );
+          if (line_filled(open_line[t][i])) open_wait[t][i] = open_wait[t][i] + 1;
+        end
+      end
+      for (int m = 0; m < MSHRS * TARGETS; m++) begin
+        if (mshr_open[m/TARGETS] && mshr_tlive[m]) begin
+          assert (slot_owned(mshr_tdata[m]))
+          else
+            $error(
+                "lw_mshr: MSHR %0d slot %0d holds target %h (thread %0d lq %0d), answered or flushed",
+                m / TARGETS,
+                m % TARGETS,
+                mshr_tdata[m],
+                mshr_tdata[m][0],
+                mshr_tdata[m][1+:LQ_IDX_W]
+            );
+        end
+      end
+      for (int f = 0; f < FILL_BUFFERS * TARGETS; f++) begin
+        if (fb_valid[f/TARGETS] && fb_tlive[f/TARGETS][f%TARGETS]) begin
+          assert (slot_owned(fb_tdata[f]))
+          else
+            $error(
+                "lw_mshr: fill buffer %0d slot %0d holds target %h (thread %0d lq %0d), answered or flushed",
+                f / TARGETS,
+                f % TARGETS,
+                fb_tdata[f],
+                fb_tdata[f][0],
+                fb_tdata[f][1+:LQ_IDX_W]
+            );
+        end
+      end
 
       if (late_valid) begin
         assert (open_tgt[late_thread][late_lq_idx] && open_rob[late_thread][late_lq_idx] == late_rob)
@@ -129,6 +211,8 @@ module lw_mshr_checker #(
           open_tgt[s4_thread[p]][s4_lq[p*LQ_IDX_W+:LQ_IDX_W]] = 1'b1;
           open_rob[s4_thread[p]][s4_lq[p*LQ_IDX_W+:LQ_IDX_W]] = s4_rob[p*ROB_W+:ROB_W];
           open_age[s4_thread[p]][s4_lq[p*LQ_IDX_W+:LQ_IDX_W]] = cycle;
+          open_line[s4_thread[p]][s4_lq[p*LQ_IDX_W+:LQ_IDX_W]] = s4_line[p*LINE_W+:LINE_W];
+          open_wait[s4_thread[p]][s4_lq[p*LQ_IDX_W+:LQ_IDX_W]] = 0;
         end
       end
       if (flush_valid) begin
@@ -221,6 +305,7 @@ endmodule
 
 bind lw_mshr lw_mshr_checker #(
     .MSHRS       (MSHRS),
+    .TARGETS     (TARGETS),
     .FILL_BUFFERS(FILL_BUFFERS),
     .LQ_IDX_W    (LQ_IDX_W),
     .MSHR_IDX_W  (MSHR_IDX_W),
@@ -264,5 +349,12 @@ bind lw_mshr lw_mshr_checker #(
     .vic_req_valid(vic_req_valid),
     .vic_req_mshr (vic_req_mshr),
     .fb_hold      (u_fill.hold),
-    .fb_src       (u_fill.src)
+    .fb_src       (u_fill.src),
+    .fb_present   (fb_present),
+    .fb_nodata    (fb_nodata),
+    .mshr_open    (mshr_open),
+    .mshr_tlive   (mshr_tlive),
+    .mshr_tdata   (u_entry.tdata),
+    .fb_tlive     (u_fill.tlive),
+    .fb_tdata     (u_fill.tdata)
 );

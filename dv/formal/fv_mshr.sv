@@ -193,10 +193,27 @@ module fv_mshr #(
     end
   end
 
+`ifdef FV_BOUND
+  // A load misses on a line held in S only after a probe took the S copy, and the L2 then
+  // answers the Upgrade with GrantData. Grant comes only while no load waits in the MSHR.
+  logic upgrade_has_load;
+  always @* begin
+    upgrade_has_load = dut.mshr_tlive[gnt_source*TARGETS+:TARGETS] != '0;
+    for (int p = 0; p < 2; p++)
+      if (dut.tw_valid[p] && !dut.tw_fb[p] && dut.tw_midx[p*MSHR_IDX_W+:MSHR_IDX_W] == gnt_source)
+        upgrade_has_load = 1'b1;
+  end
+`endif
+
   always @* begin
     if (gnt_valid && !gnt_mid) begin
       assume (acq_out[gnt_source]);
+`ifdef FV_BOUND
+      if (acq_out_op[gnt_source] == ACQ_UPGRADE && upgrade_has_load) assume (gnt_op == GNT_DATA);
+      else if (acq_out_op[gnt_source] == ACQ_UPGRADE) assume (gnt_op == GNT_GRANT || gnt_op == GNT_DATA);
+`else
       if (acq_out_op[gnt_source] == ACQ_UPGRADE) assume (gnt_op == GNT_GRANT);
+`endif
       else assume (gnt_op == GNT_DATA);
     end
     if (gnt_valid && gnt_mid)
@@ -297,6 +314,55 @@ module fv_mshr #(
       if (gack_valid && gack_addr[PA_W-1:6] == g_line) assert (!pending);
     end
   end
+
+`ifdef FV_BOUND
+  // ANSWER BOUND
+  // The fill is complete once its buffer holds both beats, or holds a Grant without data.
+  // From then on the target is answered within ANSWER_BOUND cycles. A flush that names it
+  // clears its slot at that clock edge, so no slot holds it once the ghost has dropped it.
+`ifdef FV_ANSWER_BOUND
+  localparam int ANSWER_BOUND = `FV_ANSWER_BOUND;
+`else
+  localparam int ANSWER_BOUND = FILL_BUFFERS * TARGETS;
+`endif
+  logic g_filled;
+  logic [3:0] g_wait;
+
+  always @* begin
+    g_filled = 1'b0;
+    for (int f = 0; f < FILL_BUFFERS; f++)
+      if (dut.fb_valid[f] && dut.fb_line[f*LINE_W+:LINE_W] == g_line &&
+          (dut.fb_present[f*2+:2] == 2'b11 || dut.fb_nodata[f]))
+        g_filled = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !pending) g_wait <= 4'd0;
+    else if (g_filled && g_wait != 4'hF) g_wait <= g_wait + 4'd1;
+  end
+
+  localparam int TGT_W = 1 + LQ_IDX_W + ROB_W + 6 + 2 + 1;
+
+  function automatic logic holds_tag(logic [TGT_W-1:0] tgt);
+    return tgt[0] == g_thread && tgt[1+:LQ_IDX_W] == g_lq;
+  endfunction
+
+  always @* begin
+    if (rst_n) begin
+      assert (g_wait <= ANSWER_BOUND);
+      if (!pending && s4_tag == 2'b00) begin
+        for (int m = 0; m < MSHRS; m++)
+          for (int k = 0; k < TARGETS; k++)
+            assert (!(dut.mshr_open[m] && dut.u_entry.tlive[m][k] &&
+                      holds_tag(dut.u_entry.tdata[m*TARGETS+k])));
+        for (int f = 0; f < FILL_BUFFERS; f++)
+          for (int k = 0; k < TARGETS; k++)
+            assert (!(dut.fb_valid[f] && dut.u_fill.tlive[f][k] &&
+                      holds_tag(dut.u_fill.tdata[f*TARGETS+k])));
+      end
+    end
+  end
+`endif
 `endif
 
 `ifdef FV_FLOOR

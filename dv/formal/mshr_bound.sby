@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 14
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFV_TARGET -DFV_BOUND -G MSHRS=2 -G MSHR_IDX_W=1 -G SRC_W=1 -G PA_W=9 -G ROB_W=3 -I . lw_mshr_alloc.v lw_mshr_entry.v lw_fill_buffer.v lw_mshr.v fv_mshr.sv --top fv_mshr
+prep -top fv_mshr
+memory_map
+opt -fast
+
+[files]
+build/formal/rtl/lw_defs.vh
+build/formal/rtl/lw_mshr_alloc.v
+build/formal/rtl/lw_mshr_entry.v
+build/formal/rtl/lw_fill_buffer.v
+build/formal/rtl/lw_mshr.v
+dv/formal/fv_mshr.sv
