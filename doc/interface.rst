@@ -373,10 +373,11 @@ is refilled from the DTLB through the lookup port of load pipe 1. It applies the
 same checks as the DTLB (W and D, U with SUM, A, the PPN range) and delivers the
 thread's kept fault in the same way. In Sv39 the store port behaves as follows:
 
-* A store issued in cycle t whose page is not in the micro-TLB replays with tlb_miss.
-  In cycle t+2 the micro-TLB reads the DTLB, and ``iss_ld_ready[1]`` is low for that
-  one cycle. This holds for every issued store, also one that is flushed or crosses a
-  line.
+* A store issued in cycle t with a canonical address, whose page is not in the
+  micro-TLB and has no kept fault, replays with tlb_miss (or takes the misaligned
+  exception when it crosses a line). In cycle t+2 the micro-TLB reads the DTLB, and
+  ``iss_ld_ready[1]`` is low for that one cycle. This holds for every such store, also
+  one that is flushed or crosses a line.
 * A store of the same thread to the same 4 KiB page number (VA bits 38:12) issued in
   cycle t+1, t+2 or t+3 after such a store also replays if it misses, and takes no
   cycle of pipe 1.

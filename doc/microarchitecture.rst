@@ -117,6 +117,24 @@ S2 of either pipe (``pipe_addr_*_s2``), so that a load that read the tags just b
 the change is caught. A flagged load is reported once on the order violation port and
 its commit is refused.
 
+Commit order
+------------
+
+``lw_lsq_ctrl`` accepts the commit slots with the same older-slot rule as the dispatch
+slots. The LQ and SQ each report whether a slot qualifies on its own (``cmt_ld_open``,
+``cmt_st_open``), and the control combines them per thread. The order of a load slot
+and the store slot of one thread comes from two positions recorded at dispatch:
+
+* each load keeps the SQ tail of its thread at its dispatch (``cmt_ld_sq_snap`` when
+  committed), counting an older store slot of the same cycle;
+* the store slot always names the thread's oldest uncommitted SQ entry, whose position
+  is the commit pointer ``sq_cmt_pos``.
+
+The load is older than the store when the two positions are equal, because every store
+ahead of the load has then committed. Otherwise the store is older. The positions keep
+the wrap bit, so SQ_ENTRIES uncommitted stores ahead of a load are not mistaken for
+none. A load slot 1 of the thread of slot 0 is always younger than slot 0, as before.
+
 Committed stores
 ----------------
 
@@ -128,6 +146,32 @@ t has no committed store in the SQ and ``thread_busy[t]`` is low.
 
 ``fwd_*_s2`` on the CSB is the pipe's S2 address broadcast. The CSB registers for S3
 the load-aligned bytes of the load's own thread entry for that line, and their mask.
+
+DTLB and store micro-TLB
+------------------------
+
+The DTLB has two CAM lookup ports, one per load pipe, with the tag compare in S1 and
+the entry read, permission check and physical address in S2. The store pipe looks up
+``lw_dtlb_micro`` instead, a 4-entry copy of DTLB entries with the same S1 and S2
+split. Its S2 check is an instance of ``lw_dtlb_port``, which takes the access kind
+as an input (``write_s2``). The store pipe asks for write permission for every
+operation but LR, which needs read permission only. Today only stores look up.
+
+A store lookup in S2 that misses the micro-TLB, in Sv39 and with no kept fault for the
+page, registers a refill (``refill_s1``). In the next cycle the refill drives port 1
+of the DTLB CAM and ``port1_busy``, which holds pipe 1's ``iss_ready`` low. Because
+``port1_busy`` is a register, pipe 1 never loses a lookup it has already taken. The
+refill adds a 2:1 select between pipe 1's address adder and the CAM, steered by that
+register. In the refill's S2 a DTLB hit is installed into the micro-TLB (first free
+entry, else a round-robin pointer), unless the page is already there. A DTLB miss in
+that cycle starts a walk through the port 1 miss path, as for a load. The kept-fault
+take of port 1 is masked for a refill, so a fault is only consumed by the store lookup
+that delivers it. A miss of the same thread and page number as a refill in S1, S2 or in
+the cycle after its install requests no second refill.
+
+SFENCE.VMA of a thread and a change of the thread's context clear all of its entries.
+The clear wins over an install of that thread in the same cycle, and a lookup match in
+S2 is dropped when its entry is written or cleared at the same edge, as in the DTLB.
 
 Arrays
 ------
