@@ -220,3 +220,16 @@ Not covered yet
   afterwards and the final image).
 * The testbench has been run in Verilator and in the simulator, without coverage
   collection in either.
+* The reference model does not yet apply the commit slot ordering rule of the interface
+  specification, and no directed test commits a flagged load together with a younger
+  store of its thread. Random tests pair load and store commits of one thread only in
+  the throughput runs. The rule is checked in the LSQ unit testbench, whose core model
+  presents younger operations behind a flagged load or a FENCE that may be refused, and
+  by the LSQ checker, which orders the slots from each store's LQ position at dispatch.
+* The store micro-TLB has no top-level directed test. The DTLB unit testbench checks the
+  refill cycle on port 1 and the first hit four cycles after a miss, a store that misses
+  both TLBs and starts one walk, a superpage entry, read and write permission on one
+  entry, the clear on SFENCE.VMA and on a context change of the thread (and not of the
+  other thread), a page that lost its D bit, and a page moved by SFENCE.VMA.
+  ``tlb_sv39`` runs Sv39 stores and accepts their ``tlb_miss`` replays, but does not
+  check the refill timing or ``iss_ld_ready[1]``. The throughput runs are in Bare mode.
