@@ -126,6 +126,7 @@ module fv_lsq #(
   logic st_tlb_req_s1;
   logic st_tlb_thread_s1;
   logic [63:0] st_tlb_va_s1;
+  logic st_tlb_write_s1;
   logic csb_cmt_valid;
   logic csb_cmt_thread;
   logic [PA_W-1:0] csb_cmt_pa;
