@@ -11,7 +11,9 @@ One ``.sby`` file per property group selects the property with a define.
 
 The units are built at small sizes: 4 MSHRs with 2 targets and 2 fill buffers, 4 LQ and
 4 SQ entries per thread, 4 CSB lines. Addresses are cut to a few line bits (``PA_W`` 8 or
-12) and ROB ids to 4 or 5 bits. Data paths keep their full width.
+12) and ROB ids to 4 or 5 bits. Data paths keep their full width. ``mshr_bound`` is
+built smaller still, with 2 MSHRs, ``PA_W`` 9 and 3-bit ROB ids, set with ``-G`` in its
+``.sby`` file, because at 4 MSHRs it did not reach the depth it needs within 300 s.
 
 Running the proofs
 ------------------
@@ -23,7 +25,8 @@ fails the target, except a FAIL listed in the known-issues list as ``formal_<pro
 ``make formal PROOFS="mshr_unique csb_once"`` runs a subset.
 
 Before each run the RTL is copied to ``build/formal/rtl`` with every ``function`` declared
-``automatic``. The front end keeps the locals of a static function as nets, so a function
+``automatic``. The ``.sby`` files name that folder, and the runner rewrites the path when
+``FORMAL_BUILD`` names another one. The front end keeps the locals of a static function as nets, so a function
 called from two processes (``flushed`` in ``lw_fill_buffer``) ends up with two drivers and
 the model is refused. Synthesis treats the two forms alike. Nothing else is changed in
 the copy.
@@ -36,6 +39,8 @@ k-induction with Yices. A bounded proof covers the stated number of steps from r
 Run times were measured by ``make formal`` with three proofs in parallel on 8 cores, and
 the whole target took under 3 minutes. The time of ``mshr_floor_store`` is from a later
 run beside other work, after its fix, in which all nine proofs passed in 4.5 minutes.
+The time of ``mshr_bound`` is from a run of all ten proofs beside other work. A run of
+this proof by itself took 248 s, so it is the proof closest to the 300 s limit.
 
 ================ ============ ============================================= ============== ====== ====
 Proof            Unit         Property                                      Mode, depth    Result Time
@@ -43,6 +48,9 @@ Proof            Unit         Property                                      Mode
 mshr_unique      lw_mshr      no two valid MSHRs hold one line              BMC, 24        pass   62 s
 mshr_target      lw_mshr      each merged target is answered at most once,  BMC, 12        pass   65 s
                               and never left unanswered at its GrantAck
+mshr_bound       lw_mshr      a target is answered within 4 cycles of its   BMC, 14        pass   202 s
+                              completed fill, and a flush that cancels it
+                              frees its slot at the same edge
 mshr_floor       lw_mshr      a load below the floor is never refused       BMC, 22        pass   41 s
 mshr_floor_store lw_mshr      a store miss below the floor is never refused BMC, 22        pass   68 s
 lsq_forward      lw_lsq       forwarding hit and partial match the youngest BMC, 10        pass   66 s
@@ -85,6 +93,34 @@ must find it pending with the same ROB id, and a GrantAck for its line must not 
 while it is pending. The core is assumed not to issue the load again while it is pending.
 "Answered at least once" is only shown up to the GrantAck, and a fill that never
 completes within the depth is not checked.
+
+``mshr_bound`` adds to the ``mshr_target`` ghost a count of the cycles in which the
+tag is pending and its line's fill is complete, that is, a fill buffer of the line holds
+both beats, or holds a Grant without data. The count must never pass 4, which is
+``FILL_BUFFERS * TARGETS`` at this size: the late port answers one target a cycle, and
+at most that many targets can be ahead of this one. So a target is answered on the
+late port at most 4 cycles after the first cycle in which its fill is complete. When the
+ghost is not pending and the tag is not in S4, no open MSHR and no valid fill buffer
+may hold a live target slot with the tag. A flush that names the target therefore frees
+its slot at the clock edge that ends the flush cycle, and the target is never answered
+afterwards. An MSHR in its fill still holds a stale copy of the targets it handed to
+the fill buffer, so only open MSHRs are checked.
+
+The environment of ``mshr_bound`` differs in one point. A load misses on a line held in
+S only after a probe has taken the S copy, and the L2 then answers the Upgrade with
+GrantData M. So an Upgrade is answered with Grant only while no load target waits in
+its MSHR, and with GrantData otherwise. The other proofs keep the plain Grant.
+
+A completed fill is first reached at step 6, so the depth of 14 follows a waiting
+target for up to 7 cycles after its fill, more than the bound. With the bound lowered to
+1 the proof fails at step 8. The planted bugs below show that a target in the second
+fill buffer is reached too (at step 12), and that the slot rule catches a flush that
+leaves a target live (at step 3).
+
+``lw_mshr_checker`` carries the same bound as an assertion in every simulation that
+binds it, at ``FILL_BUFFERS * TARGETS`` cycles (32 at the default sizes), for every open
+target rather than one picked tag, together with the rule that every live target slot
+belongs to an open target.
 
 ``mshr_floor`` checks a request on either pipe whose line no MSHR or fill buffer holds and
 whose thread holds fewer than the effective floor, counting an allocation on pipe 0 in
@@ -141,23 +177,26 @@ Deliberate test bugs
 
 ``make formal-mutants`` applies each entry of ``dv/formal/mutants.txt`` to a copy of the RTL
 under ``build/formal/mutants/`` and runs the named proof, which must fail. The times below
-are from that target. These are deliberate test bugs and never enter the product.
+are from that target. The three ``mshr_bound`` entries were run together in one call. These are deliberate test bugs and never enter the product.
 ``mshr_floor_store`` has no entry, because it failed on the RTL it was first run on (see
 below). A first bug planted for ``mshr_floor`` (no reserve kept for the other thread) was
 not caught, and the reason is given under the last heading.
 
-==================== ============ =========================================== ============
-Mutant               Proof        Change                                      Result
-==================== ============ =========================================== ============
-mshr_store_dup_line  mshr_unique  store miss ignores MSHRs holding its line   killed, 5 s
-mshr_answer_kept     mshr_target  a late answer does not retire its target    killed, 30 s
-mshr_floor_unclamped mshr_floor   the floor is not clamped to ``MSHRS/2``     killed, 5 s
-sq_oldest_store      lsq_forward  the oldest overlapping store wins           killed, 13 s
-sq_shift_reversed    lsq_value    forwarded bytes shifted the wrong way       killed, 10 s
-csb_mask_dropped     csb_once     a new CSB line records no byte mask         killed, 2 s
-csb_merge_ored       csb_value    a merge ORs the new bytes into the old ones killed, 7 s
-pipe_flush_ignored   pipe_latency S4 answers a load flushed in S4             killed, 1 s
-==================== ============ =========================================== ============
+========================= ============ =========================================== ============
+Mutant                    Proof        Change                                      Result
+========================= ============ =========================================== ============
+mshr_store_dup_line       mshr_unique  store miss ignores MSHRs holding its line   killed, 5 s
+mshr_answer_kept          mshr_target  a late answer does not retire its target    killed, 30 s
+mshr_answer_after_install mshr_bound   a target is answered only after the install killed, 68 s
+mshr_answer_fb0_only      mshr_bound   only fill buffer 0 answers targets          killed, 119 s
+mshr_flush_kept           mshr_bound   a flush leaves the MSHR's targets live      killed, 6 s
+mshr_floor_unclamped      mshr_floor   the floor is not clamped to ``MSHRS/2``     killed, 5 s
+sq_oldest_store           lsq_forward  the oldest overlapping store wins           killed, 13 s
+sq_shift_reversed         lsq_value    forwarded bytes shifted the wrong way       killed, 10 s
+csb_mask_dropped          csb_once     a new CSB line records no byte mask         killed, 2 s
+csb_merge_ored            csb_value    a merge ORs the new bytes into the old ones killed, 7 s
+pipe_flush_ignored        pipe_latency S4 answers a load flushed in S4             killed, 1 s
+========================= ============ =========================================== ============
 
 Failure found and fixed
 -----------------------
@@ -178,8 +217,10 @@ Not covered
 * Bounded proofs say nothing beyond their depth. At depth 12 ``mshr_target`` just reaches
   a full miss with its GrantAck, and at depth 8 ``csb_value`` reaches a drain of a line
   that is not the thread's newest.
-* Liveness is not proven. An MSHR target, a CSB byte or an L2 grant may wait forever
-  under the free environment.
+* Liveness is not proven. A CSB byte or an L2 grant may wait forever under the free
+  environment. An MSHR target is bounded only from its completed fill, only to depth 14
+  and only at 2 fill buffers with 2 targets. The default sizes rely on the checker in
+  simulation.
 * The MSHR floor proofs hold the floor constant. A floor changed at run time is not
   covered.
 * Fill-buffer uniqueness and uniqueness between an open MSHR and a fill buffer are not
