@@ -126,6 +126,9 @@ store_throughput             two hits and one 8-byte store per step, stores stre
                              and 1.0
 store_throughput_interleaved the same with stores cycling over four lines held in M, so each
                              commit meets a line whose buffer entry may be draining
+store_throughput_sv39        ``store_throughput`` with thread 0 in Sv39 on pages mapped one to
+                             one, so stores translate through the micro-TLB, fails without a
+                             cycle of ``iss_ld_ready[1]`` low for a refill
 miss_refill                  GetS with the critical beat in ``acq_addr[5]``, late data, a hit
                              afterwards, two same-cycle misses to one line make one acquire
 hit_under_fill               a load of the arrived beat answers data before the last beat
@@ -232,4 +235,5 @@ Not covered yet
   entry, the clear on SFENCE.VMA and on a context change of the thread (and not of the
   other thread), a page that lost its D bit, and a page moved by SFENCE.VMA.
   ``tlb_sv39`` runs Sv39 stores and accepts their ``tlb_miss`` replays, but does not
-  check the refill timing or ``iss_ld_ready[1]``. The throughput runs are in Bare mode.
+  check the refill timing. ``store_throughput_sv39`` only requires at least one refill
+  cycle, and no test checks the cycle in which ``iss_ld_ready[1]`` drops.

@@ -88,13 +88,23 @@ endtask
 
 // Two loads and one store every cycle. The stores either stream through consecutive
 // words, filling one line after another, or cycle over four lines held in M, so that
-// every commit meets a line whose buffer entry may be draining.
-task automatic t_store_throughput(bit interleaved);
+// every commit meets a line whose buffer entry may be draining. The Sv39 run maps the
+// pages one to one, so the stores translate through the store micro-TLB.
+task automatic t_store_throughput(bit interleaved, bit sv39 = 0);
   longint unsigned lines[$];
   longint unsigned slines[$];
   string name;
-  int first, last, lo, hi, loads, stores;
-  name = interleaved ? "store_throughput_interleaved" : "store_throughput";
+  int first, last, lo, hi, loads, stores, walks, pipe1_held;
+  bit counting;
+  name = interleaved ? "store_throughput_interleaved" : sv39 ? "store_throughput_sv39" : "store_throughput";
+  if (sv39) begin
+    model.satp_mode[0] = LW_SATP_SV39;
+    model.priv[0] = LW_PRIV_S;
+    model.asid[0] = 5;
+    for (int i = 0; i < 4; i++)
+      model.map_page(0, priv_base(0) + longint'(i) * 4096, (priv_base(0) >> 12) + longint'(i), 8'b1100_0111);
+    wait_cycles(4);
+  end
   for (int i = 0; i < 8; i++) lines.push_back(priv_base(0) + longint'(i) * 64);
   warm_lines(0, lines);
   if (interleaved) begin
@@ -112,6 +122,15 @@ task automatic t_store_throughput(bit interleaved);
   core.data_log_thr.delete();
   core.data_log_pipe.delete();
   core.store_log_cycle.delete();
+  walks = ptw.requests[0];
+  pipe1_held = 0;
+  counting = 1;
+  fork
+    while (counting) begin
+      @(negedge clk);
+      if (rst_n && !iss_ld_ready[1]) pipe1_held++;
+    end
+  join_none
   for (int i = 0; i < 400; i++) begin
     tb_op op;
     longint unsigned sa;
@@ -135,6 +154,16 @@ task automatic t_store_throughput(bit interleaved);
   foreach (core.store_log_cycle[i]) if (core.store_log_cycle[i] >= lo && core.store_log_cycle[i] <= hi) stores++;
   $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d steady cycles (target 2.0 and 1.0)",
            name, real'(loads) / real'(hi - lo + 1), real'(stores) / real'(hi - lo + 1), hi - lo + 1);
+  counting = 0;
+  if (sv39) begin
+    // The micro-TLB starts empty, so the first store to each page refills it through pipe 1.
+    $display("%s: %0d walks, pipe 1 held for %0d refill cycles", name, ptw.requests[0] - walks,
+             pipe1_held);
+    if (pipe1_held == 0) $fatal(1, "%s: no micro-TLB refill, the stores did not translate", name);
+    model.satp_mode[0] = 0;
+    model.priv[0] = LW_PRIV_M;
+    wait_cycles(4);
+  end
   core.keep_data_log = 0;
   core.burst = 0;
   core.oldest_first = 0;
@@ -1248,6 +1277,7 @@ task automatic run_test(string name);
     "hit_latency":                 t_hit_latency();
     "store_throughput":            t_store_throughput(0);
     "store_throughput_interleaved": t_store_throughput(1);
+    "store_throughput_sv39":       t_store_throughput(0, 1);
     "two_loads_per_cycle":         t_two_loads_per_cycle();
     "miss_refill":                 t_miss_refill();
     "hit_under_fill":              t_hit_under_fill();
