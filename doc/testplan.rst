@@ -184,6 +184,9 @@ grant_fairness               two identical miss streams, 45% to 55% of grant bea
 tlb_sv39                     Sv39 pages and a 2 MiB page, permission, A, U and PPN faults,
                              SFENCE.VMA with a walk in flight, kept fault forgotten, thread 1
                              not walked again
+tlb_store                    a store to a page that misses both TLBs walks once, a store and
+                             a load after SFENCE.VMA of the moved page use the new frame, a
+                             store to the page without D takes a page fault
 random_s1 .. random_s4       random sizes and alignments on both threads with back-pressure,
                              adding virtual-core writes and probes (s2), fences, S/E/M grants
                              and flushes (s3), atomics and way mask and floor changes (s4)
@@ -229,11 +232,8 @@ Not covered yet
   the throughput runs. The rule is checked in the LSQ unit testbench, whose core model
   presents younger operations behind a flagged load or a FENCE that may be refused, and
   by the LSQ checker, which orders the slots from each store's LQ position at dispatch.
-* The store micro-TLB has no top-level directed test. The DTLB unit testbench checks the
-  refill cycle on port 1 and the first hit four cycles after a miss, a store that misses
-  both TLBs and starts one walk, a superpage entry, read and write permission on one
-  entry, the clear on SFENCE.VMA and on a context change of the thread (and not of the
-  other thread), a page that lost its D bit, and a page moved by SFENCE.VMA.
-  ``tlb_sv39`` runs Sv39 stores and accepts their ``tlb_miss`` replays, but does not
-  check the refill timing. ``store_throughput_sv39`` only requires at least one refill
-  cycle, and no test checks the cycle in which ``iss_ld_ready[1]`` drops.
+* The reference model does not predict ``iss_ld_ready[1]``, so the refill cycle of the
+  store micro-TLB and the first cycle a reissued store hits are checked only in the DTLB
+  unit testbench, together with superpage entries, read permission for LR, and the clear
+  on a context change. ``store_throughput_sv39`` only requires at least one refill
+  cycle.

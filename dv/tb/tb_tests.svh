@@ -1269,6 +1269,61 @@ task automatic t_tlb_sv39();
   $display("tlb_sv39: translation, faults, superpage, SFENCE.VMA with a walk in flight checked");
 endtask
 
+// Stores through the micro-TLB: a page that misses both TLBs, the same page moved by
+// SFENCE.VMA, then the page without its D bit. A stale translation shows as a wrong
+// value of the load behind the second store and in the final image.
+task automatic sfence_page(int t, longint unsigned va);
+  tb_sfence f;
+  f = new();
+  f.thr = t;
+  f.va_valid = 1;
+  f.va = va;
+  core.sf_q.push_back(f);
+  while (!f.done) @(negedge clk);
+endtask
+
+task automatic t_tlb_store();
+  longint unsigned va, pa1, pa2;
+  tb_op a, b;
+  int walks;
+  va = 64'h0000_0020_0000_0000;
+  pa1 = priv_base(0) + 64'hE0_0000;
+  pa2 = pa1 + 64'h1000;
+  model.satp_mode[0] = LW_SATP_SV39;
+  model.priv[0] = LW_PRIV_S;
+  model.asid[0] = 7;
+  model.map_page(0, va, pa1 >> 12, 8'b1100_0111);
+  wait_cycles(4);
+
+  // misses both TLBs
+  walks = ptw.requests[0];
+  a = st(0, va + 8, 3, 64'h1111_2222_3333_4444);
+  wait_core_idle("store missing both TLBs");
+  if (ptw.requests[0] - walks != 1)
+    $fatal(1, "tlb_store: %0d walks for a store that missed both TLBs, expected 1", ptw.requests[0] - walks);
+  if (a.exc_cause >= 0 || !a.committed) $fatal(1, "tlb_store: store to a mapped page did not commit");
+
+  // the page moves, and the store after SFENCE.VMA must use the new frame
+  model.map_page(0, va, pa2 >> 12, 8'b1100_0111);
+  sfence_page(0, va);
+  a = st(0, va + 16, 3, 64'h5555_6666_7777_8888);
+  b = ld(0, va + 16, 3);
+  wait_core_idle("store after SFENCE.VMA");
+  if (a.exc_cause >= 0 || !b.committed) $fatal(1, "tlb_store: store or load after SFENCE.VMA did not commit");
+
+  // the page loses its D bit
+  model.map_page(0, va, pa2 >> 12, 8'b0100_0111);
+  sfence_page(0, va);
+  a = st(0, va + 24, 3, 64'h9999_AAAA_BBBB_CCCC);
+  wait_core_idle("store without D");
+  if (a.exc_cause != LW_EXC_PAGE) $fatal(1, "tlb_store: store to a page without D took cause %0d", a.exc_cause);
+
+  model.satp_mode[0] = 0;
+  model.priv[0] = LW_PRIV_M;
+  wait_cycles(4);
+  $display("tlb_store: store missing both TLBs, store after SFENCE.VMA of its page, page without D checked");
+endtask
+
 // TEST TABLE
 task automatic run_test(string name);
   bit counters;
@@ -1308,6 +1363,7 @@ task automatic run_test(string name);
     "isolation":                   t_isolation();
     "grant_fairness":              t_grant_fairness();
     "tlb_sv39":                    t_tlb_sv39();
+    "tlb_store":                   t_tlb_store();
     "random_s1":                   random_run(1);
     "random_s2":                   random_run(2);
     "random_s3":                   random_run(3);
