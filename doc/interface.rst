@@ -379,10 +379,11 @@ thread's kept fault in the same way. In Sv39 the store port behaves as follows:
   ``iss_ld_ready[1]`` is low for that one cycle. This holds for every such store, also
   one that is flushed or crosses a line.
 * A store of the same thread to the same 4 KiB page number (VA bits 38:12) issued in
-  cycle t+1, t+2 or t+3 after such a store also replays if it misses, and takes no
-  cycle of pipe 1.
-* If the DTLB holds the page, a store of the thread to that page issued in cycle t+4
-  or later finds it in the micro-TLB.
+  cycle t+1, t+2 or t+3 after such a store also misses and replays, and takes no cycle
+  of pipe 1.
+* If the DTLB holds the page in cycle t+2, a store of the thread to that page issued in
+  cycle t+4 or later finds it in the micro-TLB, until a later refill replaces the
+  entry or a clear below removes it.
 * If the DTLB misses too, a walk request is sent as for a load. Once the walk has been
   answered, the next store to the page misses the micro-TLB once more and refills it
   as above.
