@@ -97,9 +97,10 @@ completes within the depth is not checked.
 ``mshr_bound`` adds to the ``mshr_target`` ghost a count of the cycles in which the
 tag is pending and its line's fill is complete, that is, a fill buffer of the line holds
 both beats, or holds a Grant without data. The count must never pass 4, which is
-``FILL_BUFFERS * TARGETS`` at this size: the late port answers one target a cycle, and
-at most that many targets can be ahead of this one. So a target is answered on the
-late port at most 4 cycles after the first cycle in which its fill is complete. When the
+``FILL_BUFFERS * TARGETS`` at this size: the late port answers one target a cycle, the
+choice rotates over the fill buffers, and a finished fill takes no new targets. So a
+target is answered on the late port at most 4 cycles after the first cycle in which its
+fill is complete. When the
 ghost is not pending and the tag is not in S4, no open MSHR and no valid fill buffer
 may hold a live target slot with the tag. A flush that names the target therefore frees
 its slot at the clock edge that ends the flush cycle, and the target is never answered
@@ -210,6 +211,13 @@ slot, which an Upgrade could not take, so ``sm_req_ready`` stayed low and the th
 refused below its floor. An Upgrade may now take a held slot. It shows its own way there,
 no victim is taken in the fill buffer's set meanwhile, and it sends no acquire until the
 slot is clear. The proof passes on the current RTL.
+
+The bound checker, with the same rule at the default sizes, first failed in
+``corr_two_thread``. The late answer went to the lowest-numbered fill buffer with a
+ready target, and while a finished fill in buffer 2 waited, new fills in buffers 0 and
+1 kept taking the late port, so a target waited 33 cycles after its fill against a
+bound of 32. At the proof's depth two fill buffers never showed this. The choice now
+starts at the buffer after the one answered last.
 
 Not covered
 -----------

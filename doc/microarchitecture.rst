@@ -245,6 +245,10 @@ frees. ``lw_evict`` never picks a reserved way.
 
 Grant beats arrive on ``gnt_*`` from the agent. The fill buffer takes them. Load
 targets are answered on the late port, one per cycle, as soon as their beat is there.
+The choice starts at the fill buffer after the one answered last, and takes the lowest
+ready slot there. A finished fill gets no new targets, so each of its targets is
+answered within ``FILL_BUFFERS * TARGETS`` cycles of its last beat (32 at the default
+sizes).
 The install writes all 8 banks through background client 0, then the tag and state in
 one cycle through ``inst_*``, and touches the PLRU. GrantAck goes out through
 ``gack_*`` once the install is done and every target is answered, cancelled or done.

@@ -254,25 +254,34 @@ module lw_fill_buffer #(
   end
 
   // TARGET ANSWER CHOICE
+  // The search starts at the buffer after the last one answered. With a fixed order, new
+  // fills in low buffers could hold a finished fill's targets back without bound. In
+  // rotation a finished fill has all of its targets answered within FILL_BUFFERS * TARGETS
+  // cycles.
   reg                 ans_any;
   reg [ FB_IDX_W-1:0] ans_fb;
   reg [TGT_IDX_W-1:0] ans_slot;
   reg [    TGT_W-1:0] ans_tgt;
   reg [    TGT_W-1:0] cand;
+  reg [ FB_IDX_W-1:0] ans_last;
+  integer             turn;
+  integer             buf_idx;
   always @* begin
     ans_any  = 1'b0;
     ans_fb   = {FB_IDX_W{1'b0}};
     ans_slot = {TGT_IDX_W{1'b0}};
-    for (i = FILL_BUFFERS - 1; i >= 0; i = i - 1) begin
+    for (turn = FILL_BUFFERS - 1; turn >= 0; turn = turn - 1) begin
+      buf_idx = {{(32 - FB_IDX_W) {1'b0}}, ans_last} + 1 + turn;
+      if (buf_idx >= FILL_BUFFERS) buf_idx = buf_idx - FILL_BUFFERS;
       for (k = TARGETS - 1; k >= 0; k = k - 1) begin
-        cand = tdata[i*TARGETS+k];
-        if (valid[i] && !nodata[i] && tlive[i][k] && beats_in(
-                cand, present[i]
+        cand = tdata[buf_idx*TARGETS+k];
+        if (valid[buf_idx] && !nodata[buf_idx] && tlive[buf_idx][k] && beats_in(
+                cand, present[buf_idx]
             ) && !(flush_valid && cand[0] == flush_thread && flushed(
                 cand[ROB_LSB+:ROB_W], flush_rob
             ))) begin
           ans_any  = 1'b1;
-          ans_fb   = i[FB_IDX_W-1:0];
+          ans_fb   = buf_idx[FB_IDX_W-1:0];
           ans_slot = k[TGT_IDX_W-1:0];
         end
       end
@@ -372,6 +381,7 @@ module lw_fill_buffer #(
       end
       touch_valid <= 1'b0;
       late_valid <= 1'b0;
+      ans_last <= {FB_IDX_W{1'b0}};
       sm_fill_valid <= 1'b0;
       gack_valid <= 1'b0;
       ack_fb <= {FB_IDX_W{1'b0}};
@@ -438,6 +448,7 @@ module lw_fill_buffer #(
       // late answer
       late_valid <= ans_any;
       if (ans_any) begin
+        ans_last <= ans_fb;
         tlive[ans_fb][ans_slot] <= 1'b0;
         late_thread <= ans_tgt[0];
         late_rob <= ans_tgt[ROB_LSB+:ROB_W];
