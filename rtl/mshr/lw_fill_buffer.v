@@ -264,15 +264,17 @@ module lw_fill_buffer #(
   reg [    TGT_W-1:0] ans_tgt;
   reg [    TGT_W-1:0] cand;
   reg [ FB_IDX_W-1:0] ans_last;
+  reg [   FB_IDX_W:0] buf_sum;
+  reg [ FB_IDX_W-1:0] buf_idx;
   integer             turn;
-  integer             buf_idx;
   always @* begin
     ans_any  = 1'b0;
     ans_fb   = {FB_IDX_W{1'b0}};
     ans_slot = {TGT_IDX_W{1'b0}};
     for (turn = FILL_BUFFERS - 1; turn >= 0; turn = turn - 1) begin
-      buf_idx = {{(32 - FB_IDX_W) {1'b0}}, ans_last} + 1 + turn;
-      if (buf_idx >= FILL_BUFFERS) buf_idx = buf_idx - FILL_BUFFERS;
+      buf_sum = {1'b0, ans_last} + turn[FB_IDX_W:0] + 1'b1;
+      if (buf_sum >= FILL_BUFFERS[FB_IDX_W:0]) buf_sum = buf_sum - FILL_BUFFERS[FB_IDX_W:0];
+      buf_idx = buf_sum[FB_IDX_W-1:0];
       for (k = TARGETS - 1; k >= 0; k = k - 1) begin
         cand = tdata[buf_idx*TARGETS+k];
         if (valid[buf_idx] && !nodata[buf_idx] && tlive[buf_idx][k] && beats_in(
@@ -281,7 +283,7 @@ module lw_fill_buffer #(
                 cand[ROB_LSB+:ROB_W], flush_rob
             ))) begin
           ans_any  = 1'b1;
-          ans_fb   = buf_idx[FB_IDX_W-1:0];
+          ans_fb   = buf_idx;
           ans_slot = k[TGT_IDX_W-1:0];
         end
       end
