@@ -39,9 +39,9 @@ k-induction with Yices. A bounded proof covers the stated number of steps from r
 Run times were measured by ``make formal`` with three proofs in parallel on 8 cores, and
 the whole target took under 3 minutes. The time of ``mshr_floor_store`` is from a later
 run beside other work, after its fix, in which all nine proofs passed in 4.5 minutes.
-The time of ``mshr_bound`` is from a run of the five MSHR proofs, two at a time, beside
-other work, on the rotating answer choice described at the end. Earlier runs of it took
-202 s and 248 s, so it is the proof closest to the 300 s limit.
+The time of ``mshr_bound`` is from a run beside ``mshr_target`` and other work, on the
+rotating answer choice described at the end. Other runs of it took 202 s to 248 s, so
+it is the proof closest to the 300 s limit.
 
 ================ ============ ============================================= ============== ====== ====
 Proof            Unit         Property                                      Mode, depth    Result Time
@@ -49,7 +49,7 @@ Proof            Unit         Property                                      Mode
 mshr_unique      lw_mshr      no two valid MSHRs hold one line              BMC, 24        pass   62 s
 mshr_target      lw_mshr      each merged target is answered at most once,  BMC, 12        pass   65 s
                               and never left unanswered at its GrantAck
-mshr_bound       lw_mshr      a target is answered within 4 cycles of its   BMC, 14        pass   219 s
+mshr_bound       lw_mshr      a target is answered within 4 cycles of its   BMC, 14        pass   195 s
                               completed fill, and a flush that cancels it
                               frees its slot at the same edge
 mshr_floor       lw_mshr      a load below the floor is never refused       BMC, 22        pass   41 s
@@ -189,10 +189,10 @@ not caught, and the reason is given under the last heading.
 Mutant                    Proof        Change                                      Result
 ========================= ============ =========================================== ============
 mshr_store_dup_line       mshr_unique  store miss ignores MSHRs holding its line   killed, 5 s
-mshr_answer_kept          mshr_target  a late answer does not retire its target    killed, 40 s
-mshr_answer_after_install mshr_bound   a target is answered only after the install killed, 64 s
-mshr_answer_fb0_only      mshr_bound   only fill buffer 0 answers targets          killed, 96 s
-mshr_flush_kept           mshr_bound   a flush leaves the MSHR's targets live      killed, 4 s
+mshr_answer_kept          mshr_target  a late answer does not retire its target    killed, 34 s
+mshr_answer_after_install mshr_bound   a target is answered only after the install killed, 55 s
+mshr_answer_fb0_only      mshr_bound   only fill buffer 0 answers targets          killed, 77 s
+mshr_flush_kept           mshr_bound   a flush leaves the MSHR's targets live      killed, 5 s
 mshr_floor_unclamped      mshr_floor   the floor is not clamped to ``MSHRS/2``     killed, 5 s
 sq_oldest_store           lsq_forward  the oldest overlapping store wins           killed, 13 s
 sq_shift_reversed         lsq_value    forwarded bytes shifted the wrong way       killed, 10 s
