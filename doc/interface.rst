@@ -151,7 +151,9 @@ ld_rsp_data        out 2*64          result, sign- or zero-extended to 64 bits
 ================== === ============= =====================================================
 
 A load issued in cycle t on a pipe answers on the same pipe's response port in cycle
-t+4, exactly, unless it is flushed first. The address is ``base + offset``. A load
+t+4, exactly, unless it is flushed first. ``iss_ld_ready[0]`` is high in every cycle
+after reset. ``iss_ld_ready[1]`` is low only in the cycles in which the store
+micro-TLB reads the DTLB (see the thread context section). The address is ``base + offset``. A load
 may be issued again after a replay, as often as the core likes, and a replayed load
 keeps its LQ entry. An issue to an LQ entry that holds no load is ignored, gives no
 response and sets the core interface bit of STATUS.
@@ -353,10 +355,34 @@ Loads commit in program order. A load may be committed once it has its data. A
 commit of a load that is not the thread's oldest is ignored and sets the core interface
 bit of STATUS. Stores, FENCE, LR, SC and AMO commit in program order through the
 store slot. A committed store still counts as committed while it waits inside the
-block. A FENCE, LR, SC or AMO commit is accepted only when the thread has no committed
-store left in the block. An LR, SC or AMO commit is also accepted only after its
-late answer. Load slot 1 is accepted only together with slot 0 when both
-belong to one thread.
+block.
+
+The slots of one thread presented in one cycle must be that thread's oldest
+uncommitted memory operations, one after another in program order. Slots of different
+threads are unordered. Within a thread, load slot 0 is older than load slot 1, and a
+load slot is older than the store slot when its load was dispatched before the
+store-class operation, in an earlier cycle or in the same cycle as placed by
+``disp_st_pos``. The commit port carries no order of its own. The block takes it from
+the queue positions it gave at dispatch.
+
+A slot qualifies on its own as follows:
+
+* a load slot, unless the block has flagged the load for a report on the order
+  violation port (the report comes in the cycle the load is flagged or later, so a
+  flagged load may be refused a few cycles before its report);
+* the store slot holding a store, always;
+* the store slot holding a FENCE, when the thread has no committed store left in the
+  block;
+* the store slot holding an LR, SC or AMO, when the thread has no committed store left
+  in the block and the atomic has had its late answer.
+
+A commit slot is accepted when it qualifies and every older slot of its thread
+presented in the same cycle qualifies too. A slot that does not qualify is therefore
+refused together with every younger slot of its thread in that cycle, and the other
+thread's slots are not affected. For example, a flagged load in slot 0 and the next
+operation of its thread, a store, in the store slot are both refused, and the store
+does not become committed. The core presents refused slots again in a later cycle, or
+flushes them.
 
 Flush
 ~~~~~
@@ -423,6 +449,32 @@ committed store left in the block. It invalidates that thread's entries matching
 ASID (global entries are kept when an ASID is given) and the address, discards the
 answers of that thread's walks already in flight, and forgets the kept fault. The
 other thread is never affected.
+
+Stores translate through a 4-entry store micro-TLB, tagged by thread and ASID, which
+is refilled from the DTLB through the lookup port of load pipe 1. It applies the
+same checks as the DTLB (W and D, U with SUM, A, the PPN range) and delivers the
+thread's kept fault in the same way. In Sv39 the store port behaves as follows:
+
+* A store issued in cycle t with a canonical address, whose page is not in the
+  micro-TLB and has no kept fault, replays with tlb_miss (or takes the misaligned
+  exception when it crosses a line). In cycle t+2 the micro-TLB reads the DTLB, and
+  ``iss_ld_ready[1]`` is low for that one cycle. This holds for every such store, also
+  one that is flushed or crosses a line.
+* A store of the same thread to the same 4 KiB page number (VA bits 38:12) issued in
+  cycle t+1, t+2 or t+3 after such a store also misses and replays, and takes no cycle
+  of pipe 1.
+* If the DTLB holds the page in cycle t+2, a store of the thread to that page issued in
+  cycle t+4 or later finds it in the micro-TLB, until a later refill replaces the
+  entry or a clear below removes it.
+* If the DTLB misses too, a walk request is sent as for a load. Once the walk has been
+  answered, the next store to the page misses the micro-TLB once more and refills it
+  as above.
+* SFENCE.VMA of a thread clears every micro-TLB entry of that thread at the end of
+  the cycle in which ``sfence_ready`` is high. A change of any ``ctx_*`` input of a
+  thread clears its entries at the end of the cycle in which the new value is first
+  seen. The other thread's entries are kept.
+
+Stores in Bare mode or in M-mode do not use the micro-TLB.
 
 Configuration bus and registers
 -------------------------------

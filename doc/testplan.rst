@@ -178,6 +178,9 @@ store_throughput             two hits and one 8-byte store per step, stores stre
                              and 1.0
 store_throughput_interleaved the same with stores cycling over four lines held in M, so each
                              commit meets a line whose buffer entry may be draining
+store_throughput_sv39        ``store_throughput`` with thread 0 in Sv39 on pages mapped one to
+                             one, so stores translate through the micro-TLB, fails without a
+                             cycle of ``iss_ld_ready[1]`` low for a refill
 miss_refill                  GetS with the critical beat in ``acq_addr[5]``, late data, a hit
                              afterwards, two same-cycle misses to one line make one acquire
 hit_under_fill               a load of the arrived beat answers data before the last beat
@@ -246,13 +249,12 @@ lrsc_evict_refill            20 refills of the other thread evict the reserved l
 lrsc_spin_probe              both threads add 32 each to one word with LR/SC while the L2
                              probes the line every 40 to 120 cycles, the word reads 64, prints
                              cycles, tries and probes, fails after 200,000 cycles
-amo_all                      the nine AMO functions in W and D on M lines, on S lines (Upgrade
-                             checked) and on missing lines (GetM checked)
-amo_partial_drain            48 AMO.ADD.W beside a one-byte store of the other thread to the
-                             other half of the word, the final image keeps both
 amo_perm                     in Sv39, LR passes on a read-only page and on a page with D clear,
                              SC and AMO take the page fault there, misalignment to the size
                              wins over the fault
+tlb_store                    a store to a page that misses both TLBs walks once, a store and
+                             a load after SFENCE.VMA of the moved page use the new frame, a
+                             store to the page without D takes a page fault
 random_s1 .. random_s4       random sizes and alignments on both threads with back-pressure,
                              adding virtual-core writes and probes (s2), fences, S/E/M grants
                              and flushes (s3), atomics and way mask and floor changes (s4)
@@ -713,3 +715,14 @@ Not covered yet
   afterwards and the final image).
 * The testbench has been run in Verilator and in the simulator, without coverage
   collection in either.
+* The reference model does not yet apply the commit slot ordering rule of the interface
+  specification, and no directed test commits a flagged load together with a younger
+  store of its thread. Random tests pair load and store commits of one thread only in
+  the throughput runs. The rule is checked in the LSQ unit testbench, whose core model
+  presents younger operations behind a flagged load or a FENCE that may be refused, and
+  by the LSQ checker, which orders the slots from each store's LQ position at dispatch.
+* The reference model does not predict ``iss_ld_ready[1]``, so the refill cycle of the
+  store micro-TLB and the first cycle a reissued store hits are checked only in the DTLB
+  unit testbench, together with superpage entries, read permission for LR, and the clear
+  on a context change. ``store_throughput_sv39`` only requires at least one refill
+  cycle.

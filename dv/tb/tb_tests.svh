@@ -88,13 +88,23 @@ endtask
 
 // Two loads and one store every cycle. The stores either stream through consecutive
 // words, filling one line after another, or cycle over four lines held in M, so that
-// every commit meets a line whose buffer entry may be draining.
-task automatic t_store_throughput(bit interleaved);
+// every commit meets a line whose buffer entry may be draining. The Sv39 run maps the
+// pages one to one, so the stores translate through the store micro-TLB.
+task automatic t_store_throughput(bit interleaved, bit sv39 = 0);
   longint unsigned lines[$];
   longint unsigned slines[$];
   string name;
-  int first, last, lo, hi, loads, stores;
-  name = interleaved ? "store_throughput_interleaved" : "store_throughput";
+  int first, last, lo, hi, loads, stores, walks, pipe1_held;
+  bit counting;
+  name = interleaved ? "store_throughput_interleaved" : sv39 ? "store_throughput_sv39" : "store_throughput";
+  if (sv39) begin
+    model.satp_mode[0] = LW_SATP_SV39;
+    model.priv[0] = LW_PRIV_S;
+    model.asid[0] = 5;
+    for (int i = 0; i < 4; i++)
+      model.map_page(0, priv_base(0) + longint'(i) * 4096, (priv_base(0) >> 12) + longint'(i), 8'b1100_0111);
+    wait_cycles(4);
+  end
   for (int i = 0; i < 8; i++) lines.push_back(priv_base(0) + longint'(i) * 64);
   warm_lines(0, lines);
   if (interleaved) begin
@@ -112,6 +122,15 @@ task automatic t_store_throughput(bit interleaved);
   core.data_log_thr.delete();
   core.data_log_pipe.delete();
   core.store_log_cycle.delete();
+  walks = ptw.requests[0];
+  pipe1_held = 0;
+  counting = 1;
+  fork
+    while (counting) begin
+      @(negedge clk);
+      if (rst_n && !iss_ld_ready[1]) pipe1_held++;
+    end
+  join_none
   for (int i = 0; i < 400; i++) begin
     tb_op op;
     longint unsigned sa;
@@ -135,6 +154,16 @@ task automatic t_store_throughput(bit interleaved);
   foreach (core.store_log_cycle[i]) if (core.store_log_cycle[i] >= lo && core.store_log_cycle[i] <= hi) stores++;
   $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d steady cycles (target 2.0 and 1.0)",
            name, real'(loads) / real'(hi - lo + 1), real'(stores) / real'(hi - lo + 1), hi - lo + 1);
+  counting = 0;
+  if (sv39) begin
+    // The micro-TLB starts empty, so the first store to each page refills it through pipe 1.
+    $display("%s: %0d walks, pipe 1 held for %0d refill cycles", name, ptw.requests[0] - walks,
+             pipe1_held);
+    if (pipe1_held == 0) $fatal(1, "%s: no micro-TLB refill, the stores did not translate", name);
+    model.satp_mode[0] = 0;
+    model.priv[0] = LW_PRIV_M;
+    wait_cycles(4);
+  end
   core.keep_data_log = 0;
   core.burst = 0;
   core.oldest_first = 0;
@@ -1240,6 +1269,61 @@ task automatic t_tlb_sv39();
   $display("tlb_sv39: translation, faults, superpage, SFENCE.VMA with a walk in flight checked");
 endtask
 
+// Stores through the micro-TLB: a page that misses both TLBs, the same page moved by
+// SFENCE.VMA, then the page without its D bit. A stale translation shows as a wrong
+// value of the load behind the second store and in the final image.
+task automatic sfence_page(int t, longint unsigned va);
+  tb_sfence f;
+  f = new();
+  f.thr = t;
+  f.va_valid = 1;
+  f.va = va;
+  core.sf_q.push_back(f);
+  while (!f.done) @(negedge clk);
+endtask
+
+task automatic t_tlb_store();
+  longint unsigned va, pa1, pa2;
+  tb_op a, b;
+  int walks;
+  va = 64'h0000_0020_0000_0000;
+  pa1 = priv_base(0) + 64'hE0_0000;
+  pa2 = pa1 + 64'h1000;
+  model.satp_mode[0] = LW_SATP_SV39;
+  model.priv[0] = LW_PRIV_S;
+  model.asid[0] = 7;
+  model.map_page(0, va, pa1 >> 12, 8'b1100_0111);
+  wait_cycles(4);
+
+  // misses both TLBs
+  walks = ptw.requests[0];
+  a = st(0, va + 8, 3, 64'h1111_2222_3333_4444);
+  wait_core_idle("store missing both TLBs");
+  if (ptw.requests[0] - walks != 1)
+    $fatal(1, "tlb_store: %0d walks for a store that missed both TLBs, expected 1", ptw.requests[0] - walks);
+  if (a.exc_cause >= 0 || !a.committed) $fatal(1, "tlb_store: store to a mapped page did not commit");
+
+  // the page moves, and the store after SFENCE.VMA must use the new frame
+  model.map_page(0, va, pa2 >> 12, 8'b1100_0111);
+  sfence_page(0, va);
+  a = st(0, va + 16, 3, 64'h5555_6666_7777_8888);
+  b = ld(0, va + 16, 3);
+  wait_core_idle("store after SFENCE.VMA");
+  if (a.exc_cause >= 0 || !b.committed) $fatal(1, "tlb_store: store or load after SFENCE.VMA did not commit");
+
+  // the page loses its D bit
+  model.map_page(0, va, pa2 >> 12, 8'b0100_0111);
+  sfence_page(0, va);
+  a = st(0, va + 24, 3, 64'h9999_AAAA_BBBB_CCCC);
+  wait_core_idle("store without D");
+  if (a.exc_cause != LW_EXC_PAGE) $fatal(1, "tlb_store: store to a page without D took cause %0d", a.exc_cause);
+
+  model.satp_mode[0] = 0;
+  model.priv[0] = LW_PRIV_M;
+  wait_cycles(4);
+  $display("tlb_store: store missing both TLBs, store after SFENCE.VMA of its page, page without D checked");
+endtask
+
 // TEST TABLE
 // ATOMICS
 task automatic wait_atomic(tb_op op, int limit = 5000);
@@ -1482,6 +1566,7 @@ task automatic run_test(string name);
     "hit_latency":                 t_hit_latency();
     "store_throughput":            t_store_throughput(0);
     "store_throughput_interleaved": t_store_throughput(1);
+    "store_throughput_sv39":       t_store_throughput(0, 1);
     "two_loads_per_cycle":         t_two_loads_per_cycle();
     "miss_refill":                 t_miss_refill();
     "hit_under_fill":              t_hit_under_fill();
@@ -1519,6 +1604,7 @@ task automatic run_test(string name);
     "lrsc_evict_refill":           t_lrsc_evict_refill();
     "lrsc_spin_probe":             t_lrsc_spin_probe();
     "amo_perm":                    t_amo_perm();
+    "tlb_store":                   t_tlb_store();
     "random_s1":                   random_run(1);
     "random_s2":                   random_run(2);
     "random_s3":                   random_run(3);

@@ -96,9 +96,9 @@ module lw_lsq #(
 
     // STORE TRANSLATION
     output wire            st_tlb_req_s1,
-    output wire            st_tlb_load_s1,
     output wire            st_tlb_thread_s1,
     output wire [    63:0] st_tlb_va_s1,
+    output wire            st_tlb_write_s1,
     input  wire            st_tlb_hit_s2,
     input  wire [PA_W-1:0] st_tlb_pa_s2,
     input  wire            st_tlb_exc_s2,
@@ -180,6 +180,10 @@ module lw_lsq #(
   wire [                 63:0] sq_wr_data;
   wire [                  1:0] st_chk_size;
   wire [         LQ_PTR_W-1:0] st_chk_lq_snap;
+  wire [                  1:0] cmt_ld_open;
+  wire [       2*SQ_PTR_W-1:0] cmt_ld_sq_snap;
+  wire                         cmt_st_open;
+  wire [       2*SQ_PTR_W-1:0] sq_cmt_pos;
 
   // DISPATCH CONTROL
   lw_lsq_ctrl #(
@@ -200,6 +204,16 @@ module lw_lsq #(
       .disp_st_ready (disp_st_ready),
       .disp_st_sq_idx(disp_st_sq_idx),
       .disp_stall    (disp_stall),
+      .cmt_ld_valid  (cmt_ld_valid),
+      .cmt_ld_thread (cmt_ld_thread),
+      .cmt_ld_open   (cmt_ld_open),
+      .cmt_ld_sq_snap(cmt_ld_sq_snap),
+      .cmt_ld_ready  (cmt_ld_ready),
+      .cmt_st_valid  (cmt_st_valid),
+      .cmt_st_thread (cmt_st_thread),
+      .cmt_st_open   (cmt_st_open),
+      .sq_cmt_pos    (sq_cmt_pos),
+      .cmt_st_ready  (cmt_st_ready),
       .flush_valid   (flush_valid),
       .flush_thread  (flush_thread),
       .lq_one_free   (lq_one_free),
@@ -269,6 +283,8 @@ module lw_lsq #(
       .cmt_ld_thread      (cmt_ld_thread),
       .cmt_ld_lq_idx      (cmt_ld_lq_idx),
       .cmt_ld_ready       (cmt_ld_ready),
+      .cmt_ld_open        (cmt_ld_open),
+      .cmt_ld_sq_snap     (cmt_ld_sq_snap),
       .flush_valid        (flush_valid),
       .flush_thread       (flush_thread),
       .flush_rob          (flush_rob),
@@ -353,6 +369,8 @@ module lw_lsq #(
       .late_kind      (late_kind),
       .late_thread    (late_thread),
       .late_sq_idx    (late_sq_idx),
+      .cmt_st_open    (cmt_st_open),
+      .sq_cmt_pos     (sq_cmt_pos),
       .csb_cmt_valid  (csb_cmt_valid),
       .csb_cmt_thread (csb_cmt_thread),
       .csb_cmt_pa     (csb_cmt_pa),
@@ -442,9 +460,9 @@ module lw_lsq #(
       .sq_rd_rob          (sq_rd_rob),
       .sq_rd_lq_snap      (sq_rd_lq_snap),
       .st_tlb_req_s1      (st_tlb_req_s1),
-      .st_tlb_load_s1     (st_tlb_load_s1),
       .st_tlb_thread_s1   (st_tlb_thread_s1),
       .st_tlb_va_s1       (st_tlb_va_s1),
+      .st_tlb_write_s1    (st_tlb_write_s1),
       .st_tlb_hit_s2      (st_tlb_hit_s2),
       .st_tlb_pa_s2       (st_tlb_pa_s2),
       .st_tlb_exc_s2      (st_tlb_exc_s2),
