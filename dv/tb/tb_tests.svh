@@ -1272,7 +1272,7 @@ endtask
 // Stores through the micro-TLB: a page that misses both TLBs, the same page moved by
 // SFENCE.VMA, then the page without its D bit. A stale translation shows as a wrong
 // value of the load behind the second store and in the final image.
-task automatic sfence_page(int t, longint unsigned va);
+task automatic sfence_one_page(int t, longint unsigned va);
   tb_sfence f;
   f = new();
   f.thr = t;
@@ -1305,7 +1305,7 @@ task automatic t_tlb_store();
 
   // the page moves, and the store after SFENCE.VMA must use the new frame
   model.map_page(0, va, pa2 >> 12, 8'b1100_0111);
-  sfence_page(0, va);
+  sfence_one_page(0, va);
   a = st(0, va + 16, 3, 64'h5555_6666_7777_8888);
   b = ld(0, va + 16, 3);
   wait_core_idle("store after SFENCE.VMA");
@@ -1313,7 +1313,7 @@ task automatic t_tlb_store();
 
   // the page loses its D bit
   model.map_page(0, va, pa2 >> 12, 8'b0100_0111);
-  sfence_page(0, va);
+  sfence_one_page(0, va);
   a = st(0, va + 24, 3, 64'h9999_AAAA_BBBB_CCCC);
   wait_core_idle("store without D");
   if (a.exc_cause != LW_EXC_PAGE) $fatal(1, "tlb_store: store to a page without D took cause %0d", a.exc_cause);

@@ -144,7 +144,6 @@ module lsq_bench #(
   logic [      LQ_IDX_W-1:0] late_lq_idx;
   logic [      SQ_IDX_W-1:0] late_sq_idx;
   logic                      st_tlb_req_s1;
-  logic                      st_tlb_load_s1;
   logic                      amo_valid;
   logic                      amo_thread;
   logic [      SQ_IDX_W-1:0] amo_sq_idx;
@@ -255,7 +254,6 @@ module lsq_bench #(
       .late_lq_idx         (late_lq_idx),
       .late_sq_idx         (late_sq_idx),
       .st_tlb_req_s1       (st_tlb_req_s1),
-      .st_tlb_load_s1      (st_tlb_load_s1),
       .amo_valid           (amo_valid),
       .amo_thread          (amo_thread),
       .amo_sq_idx          (amo_sq_idx),
@@ -1245,11 +1243,10 @@ module lsq_bench #(
       int t;
       t = st_fl[st_iss_rec].thread;
       if (st_tlb_req_s1 !== 1'b1) fail("st_tlb_req_s1 low for an issued store or atomic");
-      if (st_tlb_load_s1 !== (sq[t][find_st(t, st_fl[st_iss_rec].seq)].op == LW_SOP_LR))
-        fail("st_tlb_load_s1 wrong for an issued store or atomic");
+      if (st_tlb_write_s1 !== (sq[t][find_st(t, st_fl[st_iss_rec].seq)].op != LW_SOP_LR))
+        fail("st_tlb_write_s1 wrong for an issued store or atomic, only an LR asks for read permission");
       if (st_tlb_req_s1 && (st_tlb_va_s1 !== st_iss_va || st_tlb_thread_s1 !== st_iss_thread))
         fail($sformatf("st_tlb_va_s1 is %h, expected %h", st_tlb_va_s1, st_iss_va));
-      if (st_tlb_req_s1 && st_tlb_write_s1 !== 1'b1) fail("store translated without write permission");
     end else if (st_tlb_req_s1 !== 1'b0) fail("st_tlb_req_s1 without a store");
     begin
       int hand;
