@@ -219,19 +219,122 @@ MSHR holds.
 Drain
 -----
 
-The drain picks a ready entry, alternating threads when both have one, and looks its
-line up on maintenance client 1. It does not start on a line that the probe engine has
-pinned. In M or E it drives ``pin_*`` for that set and way until the write is done,
-writes full words directly and partial words by read, merge and write through
-background client 1, sets M through ``stw[1]``, notifies the other thread's LQ
-(``ntf``, source 2) and frees the entry. In S or I it makes a store miss. In S the
-drain pins the way from the lookup result until the Upgrade is accepted, so a victim
-choice cannot take the S copy under it, except while the probe engine holds that way.
+The drain is a pipeline. It can start one entry a cycle, and entries in different
+stages overlap, so stores to different lines drain at one store per cycle. Every stage
+holds one entry. A stage that cannot pass its entry on holds it, except the result
+stage, which drops its entry back to the pool (see below).
 
-The pin is held from the lookup to the last write of the entry. The atomics unit,
-which is not built yet, must lock a line only while no drain pin covers it, and a drain
-must not start on a locked line. Otherwise a partial-word read, merge and write by one
-thread can put back old bytes over the other thread's AMO result.
+===== ======== ==============================================================================
+Stage Name     Work
+===== ======== ==============================================================================
+D0    pick     Choose a ready entry: a filled store miss first, else round-robin per thread,
+               alternating threads when both have one. Lock and close the entry, register its
+               index, thread and line for D1.
+D1    lookup   Ask maintenance client 1 (``mnt_*``) for the line. Drop the entry if an MSHR
+               holds the line (``line_chk_*``), if the probe engine pins its set, or if the
+               same line, of either thread, is in D2 to D5 or the miss stage. Without a grant
+               the entry waits in D1. A filled store miss skips the lookup.
+D2    result   The lookup result arrives. M or E: take the way. S: go to the miss stage as an
+               Upgrade. I: go to the miss stage as GetM. A filled store miss takes its fill
+               way. Drop the entry if the probe pin, a victim choice of this cycle
+               (``inv_*``) or an atomic lock names the way, or if D3 cannot take it.
+D3    read     Pinned. Write M over E through ``stw[1]``. Read every partly written word of
+               the entry through background client 5 until all are granted.
+D4    merge    Pinned. Take the read words of the last grant, merge the entry's bytes over
+               them and register the whole words for D5.
+D5    write    Pinned. Write every touched word through background client 1 until all are
+               granted. The entry frees at the clock edge of its last grant.
+M     miss     One cycle. Offer ``sm_req_*``. Pinned when it is an Upgrade.
+===== ======== ==============================================================================
+
+The cycle after the last write grant the drain sends the ordering notification to the
+other thread's LQ (``ntf``, source 2) and, for a store miss, ``sm_done_*``. Both are
+registered.
+
+Entries
+~~~~~~~
+
+An entry belongs to one thread and one line. A committed store merges into the
+thread's open entry for the line. D0 closes the entry for good. A store to a line whose
+only entry is closed opens a second entry, which records the closed one as its
+predecessor and is not ready until the predecessor frees. So a line and thread have at
+most one closed and one open entry, the open one is the younger, and the two write in
+commit order. A commit is refused only when a new entry is needed and there is no free
+entry or the thread is at its cap.
+
+Forwarding takes the bytes of both entries of the load's line and thread, with the open
+entry's bytes over the closed entry's bytes, and a commit of the same cycle over both.
+
+The newest entry of a thread is not ready until the thread has committed no store for
+four cycles, so a stream to one line coalesces.
+
+Pins
+~~~~
+
+D3, D4, D5 and the miss stage each drive one pin from their registers, so the drain
+exports ``pin_valid[LW_DRAIN_PINS-1:0]``, ``pin_set`` and ``pin_way`` with
+``LW_DRAIN_PINS`` of 4. Victim choice skips every pinned way, and a probe that finds its
+way pinned waits and then looks the line up again.
+
+The result stage has no pin, because its way is known only from the lookup result.
+Instead, D2 compares the victim choice of its own cycle (``inv_*``) with the way it
+found and drops the entry when they are equal. From D3 on, the pin keeps victim choice
+off. A victim chosen in the lookup cycle is seen as a miss (review row 5). A line in S is
+pinned in the miss stage, so it cannot be taken before the MSHR reserves its way.
+
+Bank access
+~~~~~~~~~~~
+
+The drain has two background clients: client 1 writes (D5) and client 5 reads (D3).
+Client 4 is kept for the atomics unit, and ``LW_BG_CLIENTS`` is 6. A read of one entry
+and a write of another therefore go in the same cycle on different macros. Full words
+are written without a read. A partly written word is read in D3, merged in D4 and
+written whole in D5, because the macros have no write mask.
+
+Each entry with partial words takes one read and one write of each macro it touches.
+When consecutive entries read and write different macros, the drain still takes one
+entry a cycle. When they all touch one macro, that macro serves one access a cycle, so
+narrow stores then drain at one store every two cycles. That is the rate the interface
+specification promises for stores that need a read.
+
+Store misses
+~~~~~~~~~~~~
+
+A miss in the miss stage is offered once. If the MSHR file accepts it, the entry parks
+(``miss``) and leaves the pipeline, and the other entries keep draining. If it refuses,
+the entry goes back to the pool. ``sm_fill_*`` marks the parked entry filled with its
+way. D0 picks filled entries first, and they write through D3 to D5 like a hit.
+
+Ordering and exclusion
+~~~~~~~~~~~~~~~~~~~~~~
+
+* Two entries of one line and thread write in commit order, through the predecessor
+  rule above.
+* Entries of the two threads on one line never overlap in D2 to D5, because D1 drops an
+  entry whose line is already there. A read of one thread's entry therefore never
+  passes a write of the other thread's entry to the same word.
+* An atomic lock (``lock_*``) is taken from the registered pins only. D2 does not take a
+  way that ``lock_*`` names, and D3 and D5 send no request in a cycle where it names
+  their way. With the lock rule of the atomics unit this keeps a read, merge and write
+  from putting old bytes back over an AMO result (review row 15).
+* ``thread_busy[t]`` is high while thread t has any valid entry, and an entry frees only
+  at its last write grant, so a FENCE waits for every store of its thread (review row 2).
+* Entries of different lines may drain out of order.
+
+Fairness
+~~~~~~~~
+
+D0 keeps a round-robin pointer per thread and alternates threads when both have a
+ready entry. An entry that D1 or D2 drops goes back to the pool, and the pointer has
+already moved past it, so a dropped entry cannot hold the other entries of its thread.
+
+Reset
+~~~~~
+
+Reset clears every entry, every stage and every pin. A write in D5 that has been granted
+for some words when reset comes leaves those words written whole, and the rest of the
+entry is lost with the other committed stores. The MSHR file and the probe engine are
+reset together with the drain.
 
 Victim choice and write-back
 ----------------------------
