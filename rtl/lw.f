@@ -45,6 +45,7 @@ rtl/coh/lw_coh_probe.v
 
 // COMMITTED STORE BUFFER
 rtl/csb/lw_csb.v
+rtl/csb/lw_csb_drain.v
 
 // CONFIGURATION AND COUNTERS
 rtl/csr/lw_csr.v

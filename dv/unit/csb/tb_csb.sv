@@ -297,7 +297,7 @@ module tb_csb;
   task automatic fail(string msg);
     $display(
         "tb_csb: drain state %0d entry %0d, valid %h lock %h miss %h filled %h, offers %0d %0d, cmt_valid %0d",
-        dut.dr_state_q, dut.dr_idx_q, dut.ent_valid_q, dut.ent_lock_q, dut.ent_miss_q,
+        dut.u_drain.dr_state_q, dut.u_drain.dr_idx_q, dut.ent_valid_q, dut.ent_lock_q, dut.ent_miss_q,
         dut.ent_filled_q, offer_valid[0], offer_valid[1], cmt_valid);
     for (int s = 0; s < SM_SLOTS; s++)
       $display(
@@ -420,7 +420,7 @@ module tb_csb;
       exp_valid_s3 <= 1'b1;
 
       // scenario counts, read from the design only to show what was exercised
-      if (dut.dr_state_q == 3'd2 && mnt_rsp_valid && dut.rsp_writable && !dut.rsp_take) n_aborts++;
+      if (dut.u_drain.dr_state_q == 3'd2 && mnt_rsp_valid && dut.u_drain.rsp_writable && !dut.u_drain.rsp_take) n_aborts++;
       if (sm_req_valid && !sm_req_ready) n_refusals++;
       if (bg_req && !bg_write && bg_gnt != 0) n_rmw_reads++;
       for (int p = 0; p < 2; p++)
