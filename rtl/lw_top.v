@@ -180,6 +180,11 @@ module lw_top #(
     output wire                    status_error
 );
 
+  // Only the client numbers and the pin count of the shared encodings are used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lw_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   // RESET
   wire                             rst_sync_n;
 
@@ -282,18 +287,19 @@ module lw_top #(
   wire [5:0]                       stw_way;
   wire [3:0]                       stw_state;
 
-  // BACKGROUND BANK TRAFFIC (refill, drain, write-back, probe)
-  wire [3:0]                       bg_req;
-  wire [3:0]                       bg_write;
-  wire [3:0]                       bg_thread;
-  wire [31:0]                      bg_mask;
-  wire [4*SET_W-1:0]               bg_set;
-  wire [11:0]                      bg_way;
-  wire [2047:0]                    bg_wdata;
-  wire [31:0]                      arr_bg_gnt;
-  // The refill client only writes, so its read lane is left unread.
+  // BACKGROUND BANK TRAFFIC (refill, drain write, write-back, probe, atomics, drain read)
+  wire [LW_BG_CLIENTS-1:0]         bg_req;
+  wire [LW_BG_CLIENTS-1:0]         bg_write;
+  wire [LW_BG_CLIENTS-1:0]         bg_thread;
+  wire [8*LW_BG_CLIENTS-1:0]       bg_mask;
+  wire [LW_BG_CLIENTS*SET_W-1:0]   bg_set;
+  wire [3*LW_BG_CLIENTS-1:0]       bg_way;
+  wire [512*LW_BG_CLIENTS-1:0]     bg_wdata;
+  // The refill and drain write clients only write, so their read lanes are left unread, and
+  // nothing uses the atomics client yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2047:0]                    arr_bg_rdata;
+  wire [8*LW_BG_CLIENTS-1:0]       arr_bg_gnt;
+  wire [512*LW_BG_CLIENTS-1:0]     arr_bg_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // INSTALL
@@ -324,10 +330,37 @@ module lw_top #(
   wire [WBB_ENTRIES-1:0]           evict_wbb_valid;
   wire [WBB_ENTRIES*LINE_W-1:0]    evict_wbb_line;
 
-  // PINS (drain, probe)
-  wire [1:0]                       pin_valid;
-  wire [2*SET_W-1:0]               pin_set;
-  wire [5:0]                       pin_way;
+  // PINS
+  wire [LW_DRAIN_PINS-1:0]         pin_valid;
+  wire [LW_DRAIN_PINS*SET_W-1:0]   pin_set;
+  wire [LW_DRAIN_PINS*3-1:0]       pin_way;
+  wire                             probe_pin_valid;
+  wire [SET_W-1:0]                 probe_pin_set;
+  wire [2:0]                       probe_pin_way;
+
+  // ATOMIC LINE LOCK
+  // The atomics unit is not built, so no line is ever locked.
+  wire                             amo_lock_valid;
+  wire [SET_W-1:0]                 amo_lock_set;
+  wire [2:0]                       amo_lock_way;
+
+  assign amo_lock_valid = 1'b0;
+  assign amo_lock_set   = {SET_W{1'b0}};
+  assign amo_lock_way   = 3'd0;
+
+  // BACKGROUND CLIENT OF THE ATOMICS UNIT
+  assign bg_req[4]            = 1'b0;
+  assign bg_write[4]          = 1'b0;
+  assign bg_thread[4]         = 1'b0;
+  assign bg_mask[32+:8]       = 8'h00;
+  assign bg_set[4*SET_W+:SET_W] = {SET_W{1'b0}};
+  assign bg_way[12+:3]        = 3'd0;
+  assign bg_wdata[2048+:512]  = {512{1'b0}};
+
+  // DRAIN CLIENTS
+  assign bg_write[LW_BG_DRAIN]                   = 1'b1;
+  assign bg_write[LW_BG_DRAIN_READ]              = 1'b0;
+  assign bg_wdata[512*LW_BG_DRAIN_READ+:512]     = {512{1'b0}};
 
   // STORE MISSES
   wire                             csb_sm_req_valid;
@@ -707,9 +740,10 @@ module lw_top #(
 
   // TAGS, STATE AND DATA BANKS
   lw_array #(
-      .SETS (SETS),
-      .SET_W(SET_W),
-      .TAG_W(TAG_W)
+      .SETS      (SETS),
+      .SET_W     (SET_W),
+      .TAG_W     (TAG_W),
+      .BG_CLIENTS(LW_BG_CLIENTS)
   ) u_array (
       .clk              (clk),
       .rst_n            (rst_sync_n),
@@ -872,7 +906,8 @@ module lw_top #(
       .SETS          (SETS),
       .SET_W         (SET_W),
       .TAG_W         (TAG_W),
-      .LINE_W        (LINE_W)
+      .LINE_W        (LINE_W),
+      .PINS          (LW_DRAIN_PINS + 1)
   ) u_evict (
       .clk               (clk),
       .rst_n             (rst_sync_n),
@@ -890,9 +925,9 @@ module lw_top #(
       .rsv_valid         (mshr_rsv_valid),
       .rsv_set           (mshr_rsv_set),
       .rsv_way           (mshr_rsv_way),
-      .pin_valid         (pin_valid),
-      .pin_set           (pin_set),
-      .pin_way           (pin_way),
+      .pin_valid         ({probe_pin_valid, pin_valid}),
+      .pin_set           ({probe_pin_set, pin_set}),
+      .pin_way           ({probe_pin_way, pin_way}),
       .arr_set           (evict_arr_set),
       .arr_tag_row       (arr_vic_tag_row),
       .arr_state_row     (arr_vic_state_row),
@@ -941,7 +976,8 @@ module lw_top #(
       .TAG_W    (TAG_W),
       .LINE_W   (LINE_W),
       .SRC_W    (SRC_W),
-      .WBB_IDX_W(WBB_IDX_W)
+      .WBB_IDX_W(WBB_IDX_W),
+      .DRAIN_PINS(LW_DRAIN_PINS)
   ) u_coh (
       .clk              (clk),
       .rst_n            (rst_sync_n),
@@ -1022,12 +1058,12 @@ module lw_top #(
       .bg_wdata         (bg_wdata[1536+:512]),
       .bg_gnt           (arr_bg_gnt[24+:8]),
       .bg_rdata         (arr_bg_rdata[1536+:512]),
-      .pin_valid        (pin_valid[1]),
-      .pin_set          (pin_set[SET_W+:SET_W]),
-      .pin_way          (pin_way[3+:3]),
-      .drain_pin_valid  (pin_valid[0]),
-      .drain_pin_set    (pin_set[0+:SET_W]),
-      .drain_pin_way    (pin_way[0+:3]),
+      .pin_valid        (probe_pin_valid),
+      .pin_set          (probe_pin_set),
+      .pin_way          (probe_pin_way),
+      .drain_pin_valid  (pin_valid),
+      .drain_pin_set    (pin_set),
+      .drain_pin_way    (pin_way),
       .ntf_valid        (ntf_valid[1]),
       .ntf_line         (ntf_line[LINE_W+:LINE_W]),
       .ntf_thread_mask  (ntf_thread_mask[2+:2]),
@@ -1042,7 +1078,8 @@ module lw_top #(
       .PA_W          (PA_W),
       .SET_W         (SET_W),
       .TAG_W         (TAG_W),
-      .LINE_W        (LINE_W)
+      .LINE_W        (LINE_W),
+      .PINS          (LW_DRAIN_PINS)
   ) u_csb (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -1071,21 +1108,32 @@ module lw_top #(
       .stw_set        (stw_set[SET_W+:SET_W]),
       .stw_way        (stw_way[3+:3]),
       .stw_state      (stw_state[2+:2]),
-      .bg_req         (bg_req[1]),
-      .bg_write       (bg_write[1]),
-      .bg_thread      (bg_thread[1]),
-      .bg_mask        (bg_mask[8+:8]),
-      .bg_set         (bg_set[SET_W+:SET_W]),
-      .bg_way         (bg_way[3+:3]),
-      .bg_wdata       (bg_wdata[512+:512]),
-      .bg_gnt         (arr_bg_gnt[8+:8]),
-      .bg_rdata       (arr_bg_rdata[512+:512]),
-      .pin_valid      (pin_valid[0]),
-      .pin_set        (pin_set[0+:SET_W]),
-      .pin_way        (pin_way[0+:3]),
-      .probe_pin_valid(pin_valid[1]),
-      .probe_pin_set  (pin_set[SET_W+:SET_W]),
-      .probe_pin_way  (pin_way[3+:3]),
+      .bg_wr_req      (bg_req[LW_BG_DRAIN]),
+      .bg_wr_thread   (bg_thread[LW_BG_DRAIN]),
+      .bg_wr_mask     (bg_mask[8*LW_BG_DRAIN+:8]),
+      .bg_wr_set      (bg_set[LW_BG_DRAIN*SET_W+:SET_W]),
+      .bg_wr_way      (bg_way[3*LW_BG_DRAIN+:3]),
+      .bg_wr_data     (bg_wdata[512*LW_BG_DRAIN+:512]),
+      .bg_wr_gnt      (arr_bg_gnt[8*LW_BG_DRAIN+:8]),
+      .bg_rd_req      (bg_req[LW_BG_DRAIN_READ]),
+      .bg_rd_thread   (bg_thread[LW_BG_DRAIN_READ]),
+      .bg_rd_mask     (bg_mask[8*LW_BG_DRAIN_READ+:8]),
+      .bg_rd_set      (bg_set[LW_BG_DRAIN_READ*SET_W+:SET_W]),
+      .bg_rd_way      (bg_way[3*LW_BG_DRAIN_READ+:3]),
+      .bg_rd_gnt      (arr_bg_gnt[8*LW_BG_DRAIN_READ+:8]),
+      .bg_rd_data     (arr_bg_rdata[512*LW_BG_DRAIN_READ+:512]),
+      .pin_valid      (pin_valid),
+      .pin_set        (pin_set),
+      .pin_way        (pin_way),
+      .probe_pin_valid(probe_pin_valid),
+      .probe_pin_set  (probe_pin_set),
+      .probe_pin_way  (probe_pin_way),
+      .inv_valid      (evict_inv_valid),
+      .inv_set        (evict_inv_set),
+      .inv_way        (evict_inv_way),
+      .lock_valid     (amo_lock_valid),
+      .lock_set       (amo_lock_set),
+      .lock_way       (amo_lock_way),
       .ntf_valid      (ntf_valid[2]),
       .ntf_line       (ntf_line[2*LINE_W+:LINE_W]),
       .ntf_thread_mask(ntf_thread_mask[4+:2]),

@@ -1,9 +1,11 @@
 module lw_array_checker #(
-    parameter SET_W = 6
+    parameter SET_W      = 6,
+    parameter BG_CLIENTS = 6,
+    parameter REQS       = 2 + BG_CLIENTS
 ) (
     input logic               clk,
     input logic               rst_n,
-    input logic [       95:0] arb_gnt,
+    input logic [  16*REQS-1:0] arb_gnt,
     input logic               inv_valid,
     input logic [  SET_W-1:0] inv_set,
     input logic [        2:0] inv_way,
@@ -15,9 +17,9 @@ module lw_array_checker #(
     input logic [        5:0] stw_way,
     input logic [        1:0] mnt_req,
     input logic [        1:0] mnt_gnt,
-    input logic [        3:0] bg_req,
-    input logic [       31:0] bg_mask,
-    input logic [       31:0] bg_gnt
+    input logic [  BG_CLIENTS-1:0] bg_req,
+    input logic [8*BG_CLIENTS-1:0] bg_mask,
+    input logic [8*BG_CLIENTS-1:0] bg_gnt
 );
 
   // An aged request waits at most 8 cycles, then at most 10 more while the
@@ -27,7 +29,7 @@ module lw_array_checker #(
   // ONE GRANT PER MACRO
   for (genvar m = 0; m < 16; m++) begin : g_macro
     a_one_gnt :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arb_gnt[6*m+:6]))
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arb_gnt[REQS*m+:REQS]))
     else $error("macro %0d granted to more than one requester", m);
   end
 
@@ -74,13 +76,13 @@ module lw_array_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) mnt_req[0] |-> mnt_gnt[0]);
 
   // BACKGROUND WAIT BOUND
-  logic [5:0] bg_wait_q[32];
+  logic [5:0] bg_wait_q[8*BG_CLIENTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < 32; i++) bg_wait_q[i] <= '0;
+      for (int i = 0; i < 8 * BG_CLIENTS; i++) bg_wait_q[i] <= '0;
     end else begin
-      for (int i = 0; i < 32; i++) begin
+      for (int i = 0; i < 8 * BG_CLIENTS; i++) begin
         if (bg_req[i/8] && bg_mask[i] && !bg_gnt[i]) begin
           bg_wait_q[i] <= (bg_wait_q[i] == 6'h3F) ? bg_wait_q[i] : bg_wait_q[i] + 6'd1;
         end else begin
@@ -90,7 +92,7 @@ module lw_array_checker #(
     end
   end
 
-  for (genvar i = 0; i < 32; i++) begin : g_bg_wait
+  for (genvar i = 0; i < 8 * BG_CLIENTS; i++) begin : g_bg_wait
     a_bg_wait :
     assert property (@(posedge clk) disable iff (!rst_n) bg_wait_q[i] <= BG_WAIT_MAX)
     else $error("background client %0d waited too long for bank %0d", i / 8, i % 8);
@@ -99,7 +101,8 @@ module lw_array_checker #(
 endmodule
 
 bind lw_array lw_array_checker #(
-    .SET_W(SET_W)
+    .SET_W     (SET_W),
+    .BG_CLIENTS(BG_CLIENTS)
 ) u_array_checker (
     .clk       (clk),
     .rst_n     (rst_n),

@@ -1,7 +1,8 @@
 module lw_coh_checker #(
     parameter PA_W  = 44,
     parameter SET_W = 6,
-    parameter SRC_W = 4
+    parameter SRC_W = 4,
+    parameter DRAIN_PINS = 1
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -23,9 +24,9 @@ module lw_coh_checker #(
     input logic             stw_valid,
     input logic [SET_W-1:0] stw_set,
     input logic [      2:0] stw_way,
-    input logic             drain_pin_valid,
-    input logic [SET_W-1:0] drain_pin_set,
-    input logic [      2:0] drain_pin_way,
+    input logic [      DRAIN_PINS-1:0] drain_pin_valid,
+    input logic [DRAIN_PINS*SET_W-1:0] drain_pin_set,
+    input logic [    DRAIN_PINS*3-1:0] drain_pin_way,
     input logic             probe_own_wbb,
     input logic             probe_pinned,
     input logic [      1:0] probe_state,
@@ -116,9 +117,18 @@ module lw_coh_checker #(
       rel_valid && rel_op == REL_PACKD |-> probe_own_wbb || (probe_pinned && probe_state == 2'd3));
 
   // STATE WRITE AGAINST THE DRAIN
+  logic stw_drain_pinned;
+
+  always_comb begin
+    stw_drain_pinned = 1'b0;
+    for (int p = 0; p < DRAIN_PINS; p++) begin
+      if (drain_pin_valid[p] && drain_pin_set[p*SET_W+:SET_W] == stw_set && drain_pin_way[p*3+:3] == stw_way)
+        stw_drain_pinned = 1'b1;
+    end
+  end
+
   a_stw_not_drain_pinned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stw_valid |-> !(drain_pin_valid && drain_pin_set == stw_set && drain_pin_way == stw_way));
+  assert property (@(posedge clk) disable iff (!rst_n) stw_valid |-> !stw_drain_pinned);
 
   // ACQUIRE SOURCES
   logic [(1<<SRC_W)-1:0] source_busy;
@@ -145,7 +155,8 @@ endmodule
 bind lw_coh lw_coh_checker #(
     .PA_W (PA_W),
     .SET_W(SET_W),
-    .SRC_W(SRC_W)
+    .SRC_W(SRC_W),
+    .DRAIN_PINS(DRAIN_PINS)
 ) u_coh_checker (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -3,74 +3,150 @@ module lw_csb_checker #(
     parameter CSB_THREAD_MAX = 12,
     parameter CSB_IDX_W      = 4,
     parameter SET_W          = 6,
-    parameter LINE_W         = 38
+    parameter LINE_W         = 38,
+    parameter PINS           = 4
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic [       CSB_ENTRIES-1:0] ent_valid_q,
-    input logic [       CSB_ENTRIES-1:0] ent_thread_q,
-    input logic [       CSB_ENTRIES-1:0] ent_lock_q,
-    input logic [       CSB_ENTRIES-1:0] ent_miss_q,
-    input logic [CSB_ENTRIES*LINE_W-1:0] ent_line_q,
-    input logic [    CSB_ENTRIES*64-1:0] ent_mask_q,
-    input logic                          cmt_valid,
-    input logic                          cmt_ready,
-    input logic                          cmt_hit_any,
-    input logic [         CSB_IDX_W-1:0] cmt_idx,
-    input logic [                  63:0] cmt_line_mask,
-    input logic                          in_result,
-    input logic                          in_write,
-    input logic                          dr_done,
-    input logic                          dr_turn,
-    input logic                          cand_thread,
-    input logic [                   1:0] pick_found,
-    input logic [         CSB_IDX_W-1:0] dr_idx_q,
-    input logic                          dr_thread_q,
-    input logic [            LINE_W-1:0] dr_line_q,
-    input logic                          mnt_rsp_valid,
-    input logic                          bg_req,
-    input logic                          bg_write,
-    input logic [                   7:0] bg_gnt,
-    input logic [                   7:0] bg_mask,
-    input logic [             SET_W-1:0] bg_set,
-    input logic [                   2:0] bg_way,
-    input logic                          pin_valid,
-    input logic [             SET_W-1:0] pin_set,
-    input logic [                   2:0] pin_way,
-    input logic                          stw_valid,
-    input logic [             SET_W-1:0] stw_set,
-    input logic [                   2:0] stw_way,
-    input logic                          sm_fill_valid,
-    input logic [         CSB_IDX_W-1:0] sm_fill_idx,
-    input logic                          ntf_valid,
-    input logic [                   1:0] ntf_thread_mask
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [          CSB_ENTRIES-1:0] ent_valid_q,
+    input logic [          CSB_ENTRIES-1:0] ent_thread_q,
+    input logic [          CSB_ENTRIES-1:0] ent_lock_q,
+    input logic [          CSB_ENTRIES-1:0] ent_closed_q,
+    input logic [          CSB_ENTRIES-1:0] ent_wait_q,
+    input logic [CSB_ENTRIES*CSB_IDX_W-1:0] ent_pred_q,
+    input logic [          CSB_ENTRIES-1:0] ent_miss_q,
+    input logic [   CSB_ENTRIES*LINE_W-1:0] ent_line_q,
+    input logic [       CSB_ENTRIES*64-1:0] ent_mask_q,
+    input logic [          CSB_ENTRIES-1:0] take_vec,
+    input logic [          CSB_ENTRIES-1:0] close_vec,
+    input logic [          CSB_ENTRIES-1:0] free_vec,
+    input logic                             cmt_valid,
+    input logic                             cmt_ready,
+    input logic                             cmt_hit_any,
+    input logic [            CSB_IDX_W-1:0] cmt_idx,
+    input logic [                     63:0] cmt_line_mask,
+    input logic                             d0_take,
+    input logic                             fill_any,
+    input logic                             cand_thread,
+    input logic [                      1:0] pick_found,
+    input logic                             d2_valid,
+    input logic                             d2_fill,
+    input logic                             d2_take,
+    input logic [                      2:0] d2_way,
+    input logic [                SET_W-1:0] d2_set,
+    input logic [                      4:0] stage_valid,  // D2, D3, D4, D5, miss
+    input logic [               5*LINE_W-1:0] stage_line,
+    input logic                             d5_valid,
+    input logic [            CSB_IDX_W-1:0] d5_idx,
+    input logic                             d5_thread,
+    input logic [                      7:0] d5_pend,
+    input logic                             mnt_rsp_valid,
+    input logic                             bg_wr_req,
+    input logic [                      7:0] bg_wr_gnt,
+    input logic [                      7:0] bg_wr_mask,
+    input logic [                SET_W-1:0] bg_wr_set,
+    input logic [                      2:0] bg_wr_way,
+    input logic                             bg_rd_req,
+    input logic [                      7:0] bg_rd_gnt,
+    input logic [                SET_W-1:0] bg_rd_set,
+    input logic [                      2:0] bg_rd_way,
+    input logic [                 PINS-1:0] pin_valid,
+    input logic [           PINS*SET_W-1:0] pin_set,
+    input logic [               PINS*3-1:0] pin_way,
+    input logic                             stw_valid,
+    input logic [                SET_W-1:0] stw_set,
+    input logic [                      2:0] stw_way,
+    input logic                             inv_valid,
+    input logic [                SET_W-1:0] inv_set,
+    input logic [                      2:0] inv_way,
+    input logic                             lock_valid,
+    input logic [                SET_W-1:0] lock_set,
+    input logic [                      2:0] lock_way,
+    input logic                             sm_fill_valid,
+    input logic [            CSB_IDX_W-1:0] sm_fill_idx,
+    input logic                             ntf_valid,
+    input logic [                      1:0] ntf_thread_mask
 );
 
-  // STRUCTURAL INVARIANTS
-  logic       dup_line;
+  function automatic logic [LINE_W-1:0] line_of(int i);
+    return ent_line_q[i*LINE_W+:LINE_W];
+  endfunction
+
+  function automatic logic pinned(logic [SET_W-1:0] set, logic [2:0] way);
+    for (int p = 0; p < PINS; p++) begin
+      if (pin_valid[p] && pin_set[p*SET_W+:SET_W] == set && pin_way[p*3+:3] == way) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ENTRIES OF ONE LINE
+  logic       two_open;
+  logic       two_closed;
+  logic       open_not_waiting;
+  logic       bad_pred;
+  logic       take_behind_closed;
   logic [5:0] count_t0;
   logic [5:0] count_t1;
 
   always_comb begin
-    dup_line = 1'b0;
-    count_t0 = '0;
-    count_t1 = '0;
+    two_open           = 1'b0;
+    two_closed         = 1'b0;
+    open_not_waiting   = 1'b0;
+    bad_pred           = 1'b0;
+    take_behind_closed = 1'b0;
+    count_t0           = '0;
+    count_t1           = '0;
     for (int i = 0; i < CSB_ENTRIES; i++) begin
       if (ent_valid_q[i]) begin
         if (ent_thread_q[i]) count_t1++;
         else count_t0++;
       end
-      for (int j = i + 1; j < CSB_ENTRIES; j++) begin
-        if (ent_valid_q[i] && ent_valid_q[j] && (ent_thread_q[i] == ent_thread_q[j]) &&
-            (ent_line_q[i*LINE_W+:LINE_W] == ent_line_q[j*LINE_W+:LINE_W])) begin
-          dup_line = 1'b1;
+      if (ent_valid_q[i] && ent_wait_q[i]) begin
+        automatic int j = int'(ent_pred_q[i*CSB_IDX_W+:CSB_IDX_W]);
+        if (!ent_valid_q[j] || !ent_closed_q[j] || ent_thread_q[j] != ent_thread_q[i] ||
+            line_of(j) != line_of(i) || ent_closed_q[i])
+          bad_pred = 1'b1;
+      end
+      for (int j = 0; j < CSB_ENTRIES; j++) begin
+        if (i != j && ent_valid_q[i] && ent_valid_q[j] && ent_thread_q[i] == ent_thread_q[j] &&
+            line_of(i) == line_of(j)) begin
+          if (!ent_closed_q[i] && !ent_closed_q[j]) two_open = 1'b1;
+          if (ent_closed_q[i] && ent_closed_q[j]) two_closed = 1'b1;
+          if (!ent_closed_q[i] && ent_closed_q[j] &&
+              !(ent_wait_q[i] && int'(ent_pred_q[i*CSB_IDX_W+:CSB_IDX_W]) == j))
+            open_not_waiting = 1'b1;
+          if (take_vec[i] && ent_closed_q[j]) take_behind_closed = 1'b1;
         end
       end
     end
   end
 
-  a_one_entry_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !dup_line);
+  a_one_open_entry_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_open);
+
+  a_one_closed_entry_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_closed);
+
+  a_open_waits_for_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !open_not_waiting);
+
+  a_pred_is_closed_same_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_pred);
+
+  a_pick_in_commit_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !take_behind_closed);
+
+  a_close_only_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) (close_vec & ~ent_lock_q) == '0);
+
+  a_closed_stays_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) (ent_valid_q & ent_closed_q & ~ent_lock_q) == '0);
+
+  a_no_pick_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (take_vec & ent_wait_q) == '0);
+
+  a_pick_only_free_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) (take_vec & (ent_lock_q | ~ent_valid_q)) == '0);
 
   a_thread_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -79,44 +155,77 @@ module lw_csb_checker #(
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !cmt_ready);
 
-  a_no_merge_into_locked :
+  a_no_merge_into_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cmt_valid && cmt_ready && cmt_hit_any |-> !ent_lock_q[cmt_idx]);
+                   cmt_valid && cmt_ready && cmt_hit_any |-> !ent_closed_q[cmt_idx]);
 
-  // PIN ACROSS THE WRITE
-  a_pin_covers_bank_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   bg_req |-> pin_valid && (pin_set == bg_set) && (pin_way == bg_way));
+  // LINES IN FLIGHT
+  // Stages D2 to D5 and the miss stage never hold one line twice.
+  logic line_twice;
 
-  a_pin_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) pin_valid && $past(
-      pin_valid
-  ) |-> $stable(
-      pin_set
-  ) && $stable(
-      pin_way
-  ));
+  always_comb begin
+    line_twice = 1'b0;
+    for (int a = 0; a < 5; a++) begin
+      for (int b = a + 1; b < 5; b++) begin
+        if (stage_valid[a] && stage_valid[b] && stage_line[a*LINE_W+:LINE_W] == stage_line[b*LINE_W+:LINE_W])
+          line_twice = 1'b1;
+      end
+    end
+  end
 
-  a_pin_through_done :
-  assert property (@(posedge clk) disable iff (!rst_n) dr_done |-> pin_valid);
+  a_line_once_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
+
+  // PINS, VICTIMS AND LOCKS
+  a_write_under_pin :
+  assert property (@(posedge clk) disable iff (!rst_n) bg_wr_req |-> pinned(bg_wr_set, bg_wr_way));
+
+  a_read_under_pin :
+  assert property (@(posedge clk) disable iff (!rst_n) bg_rd_req |-> pinned(bg_rd_set, bg_rd_way));
 
   a_stw_under_pin :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   stw_valid |-> pin_valid && (stw_set == pin_set) && (stw_way == pin_way));
+  assert property (@(posedge clk) disable iff (!rst_n) stw_valid |-> pinned(stw_set, stw_way));
 
+  a_take_not_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   d2_take |-> !(inv_valid && inv_set == d2_set && inv_way == d2_way));
+
+  a_take_not_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   d2_take |-> !(lock_valid && lock_set == d2_set && lock_way == d2_way));
+
+  a_write_not_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bg_wr_req |-> !(lock_valid && lock_set == bg_wr_set && lock_way == bg_wr_way));
+
+  a_read_not_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bg_rd_req |-> !(lock_valid && lock_set == bg_rd_set && lock_way == bg_rd_way));
+
+  // HANDSHAKES
   a_lookup_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) in_result |-> mnt_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) d2_valid && !d2_fill |-> mnt_rsp_valid);
 
   a_write_mask_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) in_write |-> bg_mask != 8'h00);
+  assert property (@(posedge clk) disable iff (!rst_n) d5_valid |-> d5_pend != 8'h00);
+
+  a_write_mask_is_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) bg_wr_req |-> bg_wr_mask == d5_pend);
 
   a_fill_for_waiting_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sm_fill_valid |-> ent_valid_q[sm_fill_idx] && ent_miss_q[sm_fill_idx]);
 
+  a_notify_after_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ntf_valid |-> $past(|free_vec));
+
   a_notify_other_thread :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ntf_valid |-> ntf_thread_mask == (dr_thread_q ? 2'b01 : 2'b10));
+                   ntf_valid |-> ntf_thread_mask == ($past(d5_thread) ? 2'b01 : 2'b10));
+
+  a_free_from_write_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   |free_vec |-> d5_valid && free_vec == (CSB_ENTRIES'(1) << d5_idx));
 
   // DRAIN FAIRNESS
   logic last_turn_q;
@@ -126,7 +235,7 @@ module lw_csb_checker #(
     if (!rst_n) begin
       last_turn_valid_q <= 1'b0;
       last_turn_q       <= 1'b0;
-    end else if (dr_turn) begin
+    end else if (d0_take && !fill_any) begin
       last_turn_valid_q <= 1'b1;
       last_turn_q       <= cand_thread;
     end
@@ -134,7 +243,7 @@ module lw_csb_checker #(
 
   a_drain_alternates :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   dr_turn && (&pick_found) && last_turn_valid_q |-> cand_thread != last_turn_q);
+                   d0_take && !fill_any && (&pick_found) && last_turn_valid_q |-> cand_thread != last_turn_q);
 
   // EXACTLY-ONCE WRITE OF COMMITTED BYTES
   logic [63:0] committed_q[CSB_ENTRIES];
@@ -142,7 +251,7 @@ module lw_csb_checker #(
   logic [63:0] grant_bytes;
 
   always_comb begin
-    for (int b = 0; b < 8; b++) grant_bytes[8*b+:8] = {8{bg_gnt[b] & bg_mask[b]}};
+    for (int b = 0; b < 8; b++) grant_bytes[8*b+:8] = {8{bg_wr_gnt[b] & bg_wr_mask[b]}};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -164,41 +273,54 @@ module lw_csb_checker #(
         end
       end
 
-      if (bg_req && bg_write && (|(bg_gnt & bg_mask))) begin
+      if (bg_wr_req && (|(bg_wr_gnt & bg_wr_mask))) begin
         a_byte_written_once :
-        assert ((written_q[dr_idx_q] & committed_q[dr_idx_q] & grant_bytes) == 64'h0)
-        else $error("CSB entry %0d wrote a committed byte twice", dr_idx_q);
+        assert ((written_q[d5_idx] & committed_q[d5_idx] & grant_bytes) == 64'h0)
+        else $error("CSB entry %0d wrote a committed byte twice", d5_idx);
         a_write_own_line :
-        assert (bg_set == dr_line_q[SET_W-1:0])
-        else $error("CSB entry %0d wrote the wrong set", dr_idx_q);
-        written_q[dr_idx_q] <= written_q[dr_idx_q] | (committed_q[dr_idx_q] & grant_bytes);
+        assert (bg_wr_set == line_of(int'(d5_idx))[SET_W-1:0])
+        else $error("CSB entry %0d wrote the wrong set", d5_idx);
+        written_q[d5_idx] <= written_q[d5_idx] | (committed_q[d5_idx] & grant_bytes);
       end
 
-      if (dr_done) begin
-        a_every_byte_written :
-        assert (written_q[dr_idx_q] == committed_q[dr_idx_q])
-        else
-          $error(
-              "CSB entry %0d freed with bytes %h unwritten",
-              dr_idx_q,
-              committed_q[dr_idx_q] & ~written_q[dr_idx_q]
-          );
-        a_mask_matches :
-        assert (ent_mask_q[dr_idx_q*64+:64] == committed_q[dr_idx_q])
-        else $error("CSB entry %0d mask differs from its commits", dr_idx_q);
-        committed_q[dr_idx_q] <= '0;
-        written_q[dr_idx_q]   <= '0;
+      for (int i = 0; i < CSB_ENTRIES; i++) begin
+        if (free_vec[i]) begin
+          a_every_byte_written :
+          assert ((written_q[i] | (committed_q[i] & grant_bytes)) == committed_q[i])
+          else $error("CSB entry %0d freed with bytes %h unwritten", i, committed_q[i] & ~written_q[i]);
+          a_mask_matches :
+          assert (ent_mask_q[i*64+:64] == committed_q[i])
+          else $error("CSB entry %0d mask differs from its commits", i);
+          committed_q[i] <= '0;
+          written_q[i]   <= '0;
+        end
       end
     end
   end
 
   // COVERAGE
+  logic line_pair;
+
+  always_comb begin
+    line_pair = 1'b0;
+    for (int i = 0; i < CSB_ENTRIES; i++) line_pair |= ent_valid_q[i] && ent_wait_q[i];
+  end
+
   c_store_miss_fill :
   cover property (@(posedge clk) disable iff (!rst_n) sm_fill_valid);
   c_both_threads_ready :
-  cover property (@(posedge clk) disable iff (!rst_n) dr_turn && (&pick_found));
-  c_commit_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) cmt_valid && !cmt_ready && cmt_hit_any);
+  cover property (@(posedge clk) disable iff (!rst_n) d0_take && (&pick_found));
+  c_two_entries_one_line :
+  cover property (@(posedge clk) disable iff (!rst_n) line_pair);
+  c_read_beside_write :
+  cover property (@(posedge clk) disable iff (!rst_n) bg_rd_req && bg_wr_req && (|bg_rd_gnt) && (|bg_wr_gnt));
+  c_parked_while_draining :
+  cover property (@(posedge clk) disable iff (!rst_n) (|ent_miss_q) && d5_valid);
+  c_merge_at_close :
+  cover property (@(posedge clk) disable iff (!rst_n) cmt_valid && cmt_ready && cmt_hit_any && close_vec[cmt_idx]);
+  c_victim_drops_result :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  d2_valid && inv_valid && inv_set == d2_set && inv_way == d2_way);
 
 endmodule
 
@@ -207,43 +329,67 @@ bind lw_csb lw_csb_checker #(
     .CSB_THREAD_MAX(CSB_THREAD_MAX),
     .CSB_IDX_W     (CSB_IDX_W),
     .SET_W         (SET_W),
-    .LINE_W        (LINE_W)
+    .LINE_W        (LINE_W),
+    .PINS          (PINS)
 ) u_lw_csb_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .ent_valid_q    (ent_valid_q),
     .ent_thread_q   (ent_thread_q),
     .ent_lock_q     (ent_lock_q),
+    .ent_closed_q   (ent_closed_q),
+    .ent_wait_q     (ent_wait_q),
+    .ent_pred_q     (ent_pred_q),
     .ent_miss_q     (ent_miss_q),
     .ent_line_q     (ent_line_q),
     .ent_mask_q     (ent_mask_q),
+    .take_vec       (take_vec),
+    .close_vec      (close_vec),
+    .free_vec       (free_vec),
     .cmt_valid      (cmt_valid),
     .cmt_ready      (cmt_ready),
     .cmt_hit_any    (cmt_hit_any),
     .cmt_idx        (cmt_idx),
     .cmt_line_mask  (cmt_line_mask),
-    .in_result      (u_drain.dr_state_q == u_drain.DR_RESULT),
-    .in_write       (u_drain.dr_state_q == u_drain.DR_WRITE),
-    .dr_done        (u_drain.dr_done),
-    .dr_turn        (u_drain.dr_turn),
+    .d0_take        (u_drain.d0_take),
+    .fill_any       (u_drain.fill_any),
     .cand_thread    (u_drain.cand_thread),
     .pick_found     (u_drain.pick_found),
-    .dr_idx_q       (u_drain.dr_idx_q),
-    .dr_thread_q    (u_drain.dr_thread_q),
-    .dr_line_q      (u_drain.dr_line_q),
+    .d2_valid       (u_drain.d2_valid_q),
+    .d2_fill        (u_drain.d2_fill_q),
+    .d2_take        (u_drain.d2_take),
+    .d2_way         (u_drain.d2_way),
+    .d2_set         (u_drain.d2_set),
+    .stage_valid    ({u_drain.ms_valid_q, u_drain.d5_valid_q, u_drain.d4_valid_q, u_drain.d3_valid_q,
+                      u_drain.d2_valid_q}),
+    .stage_line     ({u_drain.ms_line_q, u_drain.d5_line_q, u_drain.d4_line_q, u_drain.d3_line_q,
+                      u_drain.d2_line_q}),
+    .d5_valid       (u_drain.d5_valid_q),
+    .d5_idx         (u_drain.d5_idx_q),
+    .d5_thread      (u_drain.d5_thread_q),
+    .d5_pend        (u_drain.d5_pend_q),
     .mnt_rsp_valid  (mnt_rsp_valid),
-    .bg_req         (bg_req),
-    .bg_write       (bg_write),
-    .bg_gnt         (bg_gnt),
-    .bg_mask        (bg_mask),
-    .bg_set         (bg_set),
-    .bg_way         (bg_way),
+    .bg_wr_req      (bg_wr_req),
+    .bg_wr_gnt      (bg_wr_gnt),
+    .bg_wr_mask     (bg_wr_mask),
+    .bg_wr_set      (bg_wr_set),
+    .bg_wr_way      (bg_wr_way),
+    .bg_rd_req      (bg_rd_req),
+    .bg_rd_gnt      (bg_rd_gnt),
+    .bg_rd_set      (bg_rd_set),
+    .bg_rd_way      (bg_rd_way),
     .pin_valid      (pin_valid),
     .pin_set        (pin_set),
     .pin_way        (pin_way),
     .stw_valid      (stw_valid),
     .stw_set        (stw_set),
     .stw_way        (stw_way),
+    .inv_valid      (inv_valid),
+    .inv_set        (inv_set),
+    .inv_way        (inv_way),
+    .lock_valid     (lock_valid),
+    .lock_set       (lock_set),
+    .lock_way       (lock_way),
     .sm_fill_valid  (sm_fill_valid),
     .sm_fill_idx    (sm_fill_idx),
     .ntf_valid      (ntf_valid),

@@ -3,7 +3,8 @@ module lw_evict_checker #(
     parameter WBB_ENTRIES    = 8,
     parameter WBB_THREAD_MAX = 6,
     parameter WBB_IDX_W      = 3,
-    parameter SET_W          = 6
+    parameter SET_W          = 6,
+    parameter PINS           = 2
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -18,9 +19,9 @@ module lw_evict_checker #(
     input logic [      MSHRS-1:0] rsv_valid,
     input logic [MSHRS*SET_W-1:0] rsv_set,
     input logic [    MSHRS*3-1:0] rsv_way,
-    input logic [            1:0] pin_valid,
-    input logic [    2*SET_W-1:0] pin_set,
-    input logic [            5:0] pin_way,
+    input logic [       PINS-1:0] pin_valid,
+    input logic [ PINS*SET_W-1:0] pin_set,
+    input logic [     PINS*3-1:0] pin_way,
     input logic [           15:0] arr_state_row,
     input logic                   rel_valid,
     input logic                   rel_ready,
@@ -45,7 +46,7 @@ module lw_evict_checker #(
     for (int m = 0; m < MSHRS; m++) begin
       if (rsv_valid[m] && rsv_set[m*SET_W+:SET_W] == vic_req_set) blocked[rsv_way[m*3+:3]] = 1'b1;
     end
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < PINS; p++) begin
       if (pin_valid[p] && pin_set[p*SET_W+:SET_W] == vic_req_set) blocked[pin_way[p*3+:3]] = 1'b1;
     end
     mask        = vic_req_thread ? way_mask_t1 : way_mask_t0;
@@ -118,7 +119,8 @@ bind lw_evict lw_evict_checker #(
     .WBB_ENTRIES   (WBB_ENTRIES),
     .WBB_THREAD_MAX(WBB_THREAD_MAX),
     .WBB_IDX_W     (WBB_IDX_W),
-    .SET_W         (SET_W)
+    .SET_W         (SET_W),
+    .PINS          (PINS)
 ) u_evict_checker (
     .clk           (clk),
     .rst_n         (rst_n),

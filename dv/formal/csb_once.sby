@@ -6,7 +6,7 @@ depth 15
 smtbmc bitwuzla
 
 [script]
-read_slang -I . lw_csb.v fv_csb.sv --top fv_csb
+read_slang -I . lw_csb.v lw_csb_drain.v fv_csb.sv --top fv_csb
 prep -top fv_csb
 memory_map
 opt -fast
@@ -14,4 +14,5 @@ opt -fast
 [files]
 build/formal/rtl/lw_defs.vh
 build/formal/rtl/lw_csb.v
+build/formal/rtl/lw_csb_drain.v
 dv/formal/fv_csb.sv

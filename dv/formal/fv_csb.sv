@@ -5,7 +5,8 @@ module fv_csb #(
     parameter PA_W = 8,
     parameter SET_W = 1,
     parameter TAG_W = PA_W - 6 - SET_W,
-    parameter LINE_W = PA_W - 6
+    parameter LINE_W = PA_W - 6,
+    parameter PINS = 4
 ) (
     input logic clk,
     input logic cmt_valid,
@@ -21,11 +22,18 @@ module fv_csb #(
     input logic mnt_rsp_hit,
     input logic [2:0] mnt_rsp_way,
     input logic [1:0] mnt_rsp_state,
-    input logic [7:0] bg_gnt,
-    input logic [511:0] bg_rdata,
+    input logic [7:0] bg_wr_gnt,
+    input logic [7:0] bg_rd_gnt,
+    input logic [511:0] bg_rd_data,
     input logic probe_pin_valid,
     input logic [SET_W-1:0] probe_pin_set,
     input logic [2:0] probe_pin_way,
+    input logic inv_valid,
+    input logic [SET_W-1:0] inv_set,
+    input logic [2:0] inv_way,
+    input logic lock_valid,
+    input logic [SET_W-1:0] lock_set,
+    input logic [2:0] lock_way,
     input logic sm_req_ready,
     input logic sm_fill_valid,
     input logic [CSB_IDX_W-1:0] sm_fill_idx,
@@ -51,16 +59,20 @@ module fv_csb #(
   logic [SET_W-1:0] stw_set;
   logic [2:0] stw_way;
   logic [1:0] stw_state;
-  logic bg_req;
-  logic bg_write;
-  logic bg_thread;
-  logic [7:0] bg_mask;
-  logic [SET_W-1:0] bg_set;
-  logic [2:0] bg_way;
-  logic [511:0] bg_wdata;
-  logic pin_valid;
-  logic [SET_W-1:0] pin_set;
-  logic [2:0] pin_way;
+  logic bg_wr_req;
+  logic bg_wr_thread;
+  logic [7:0] bg_wr_mask;
+  logic [SET_W-1:0] bg_wr_set;
+  logic [2:0] bg_wr_way;
+  logic [511:0] bg_wr_data;
+  logic bg_rd_req;
+  logic bg_rd_thread;
+  logic [7:0] bg_rd_mask;
+  logic [SET_W-1:0] bg_rd_set;
+  logic [2:0] bg_rd_way;
+  logic [PINS-1:0] pin_valid;
+  logic [PINS*SET_W-1:0] pin_set;
+  logic [PINS*3-1:0] pin_way;
   logic ntf_valid;
   logic [LINE_W-1:0] ntf_line;
   logic [1:0] ntf_thread_mask;
@@ -83,7 +95,8 @@ module fv_csb #(
       .PA_W          (PA_W),
       .SET_W         (SET_W),
       .TAG_W         (TAG_W),
-      .LINE_W        (LINE_W)
+      .LINE_W        (LINE_W),
+      .PINS          (PINS)
   ) dut (
       .*
   );
@@ -111,7 +124,6 @@ module fv_csb #(
   // The picked thread and byte address are fixed from reset on.
   logic g_thread;
   logic [PA_W-1:0] g_pa;
-  logic pending;
   logic [7:0] g_value;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -139,46 +151,68 @@ module fv_csb #(
 
   // BYTE WRITE ON THE BANK PORT
   wire [2:0] g_bank = g_off[5:3];
-  wire wr_hit = bg_req && bg_write && bg_gnt[g_bank] && bg_mask[g_bank] &&
-                dut.dr_thread_q == g_thread && dut.dr_line_q == g_pa[PA_W-1:6] &&
-                dut.dr_mask[g_off];
+  wire [CSB_IDX_W-1:0] wr_idx = dut.u_drain.d5_idx_q;
+  wire wr_hit = bg_wr_req && bg_wr_gnt[g_bank] && bg_wr_mask[g_bank] &&
+                dut.u_drain.d5_thread_q == g_thread && dut.u_drain.d5_line_q == g_pa[PA_W-1:6] &&
+                dut.ent_mask_q[wr_idx*64+g_off];
 
-  always @(posedge clk) begin
-    if (!rst_n) pending <= 1'b0;
-    else begin
-      if (wr_hit) pending <= 1'b0;
-      if (cmt_valid && cmt_ready && covers) begin
-        pending <= 1'b1;
-        g_value <= cmt_data[rel[2:0]*8+:8];
+  // ENTRIES HOLDING THE BYTE
+  // A line and thread have at most two entries, so the byte is owed at most two writes. An entry
+  // counts until the word that holds the byte has been written.
+  logic [1:0] held_count;
+  logic open_held;
+  logic [7:0] open_value;
+  logic closed_held;
+  logic [7:0] closed_value;
+  logic [CSB_ENTRIES-1:0] holds;
+  always @* begin
+    held_count = 2'd0;
+    open_held = 1'b0;
+    open_value = 8'h00;
+    closed_held = 1'b0;
+    closed_value = 8'h00;
+    for (int e = 0; e < CSB_ENTRIES; e++) begin
+      holds[e] = dut.ent_valid_q[e] && dut.ent_thread_q[e] == g_thread &&
+                 dut.ent_line_q[e*LINE_W+:LINE_W] == g_pa[PA_W-1:6] && dut.ent_mask_q[e*64+g_off];
+      // The write stage's entry stays valid until its last word is granted.
+      if (holds[e] && !(dut.u_drain.d5_valid_q && dut.u_drain.d5_idx_q == e && !dut.u_drain.d5_pend_q[g_bank]))
+        held_count = held_count + 2'd1;
+      if (holds[e]) begin
+        if (dut.ent_closed_q[e]) begin
+          closed_held = 1'b1;
+          closed_value = dut.ent_data_q[e*512+g_off*8+:8];
+        end else begin
+          open_held = 1'b1;
+          open_value = dut.ent_data_q[e*512+g_off*8+:8];
+        end
       end
     end
   end
 
-  // LINE HOLDING THE BYTE
-  logic held;
-  logic [7:0] held_value;
-  always @* begin
-    held = 1'b0;
-    held_value = 8'h00;
-    for (int e = 0; e < CSB_ENTRIES; e++) begin
-      if (dut.ent_valid_q[e] && dut.ent_thread_q[e] == g_thread &&
-          dut.ent_line_q[e*LINE_W+:LINE_W] == g_pa[PA_W-1:6] &&
-          dut.ent_mask_q[e*64+g_off]) begin
-        held = 1'b1;
-        held_value = dut.ent_data_q[e*512+g_off*8+:8];
-      end
-    end
+  // OWED WRITES
+  // A covering commit owes one more write unless it lands in an entry that already holds the
+  // byte. Each write of the byte pays one.
+  logic [1:0] owed;
+  wire cmt_lands_held = dut.cmt_hit_any && holds[dut.cmt_idx];
+  always @(posedge clk) begin
+    if (!rst_n) owed <= 2'd0;
+    else owed <= owed - {1'b0, wr_hit} + {1'b0, cmt_valid && cmt_ready && covers && !cmt_lands_held};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cmt_valid && cmt_ready && covers) g_value <= cmt_data[rel[2:0]*8+:8];
   end
 
   // WRITTEN EXACTLY ONCE
   always @* begin
     if (rst_n) begin
 `ifdef FV_VALUE
-      if (wr_hit) assert (!pending || bg_wdata[g_off*8+:8] == g_value);
-      if (pending && !wr_hit) assert (!held || held_value == g_value);
+      if (wr_hit) assert (bg_wr_data[g_off*8+:8] == dut.ent_data_q[wr_idx*512+g_off*8+:8]);
+      if (open_held) assert (open_value == g_value);
+      if (closed_held && !open_held) assert (closed_value == g_value);
 `else
-      if (wr_hit) assert (pending);
-      if (pending && !wr_hit) assert (held);
+      if (wr_hit) assert (owed != 2'd0);
+      assert (owed == held_count);
 `endif
     end
   end

@@ -89,12 +89,14 @@ endtask
 // Two loads and one store every cycle. The stores either stream through consecutive
 // words, filling one line after another, or cycle over four lines held in M, so that
 // every commit meets a line whose buffer entry may be draining.
-task automatic t_store_throughput(bit interleaved);
+// A narrow store leaves part of its word unwritten, so the drain reads the word before it
+// writes it back, and the interface specification promises half the full-word rate.
+task automatic t_store_throughput(bit interleaved, bit narrow = 0);
   longint unsigned lines[$];
   longint unsigned slines[$];
   string name;
   int first, last, lo, hi, loads, stores;
-  name = interleaved ? "store_throughput_interleaved" : "store_throughput";
+  name = narrow ? "store_throughput_narrow" : interleaved ? "store_throughput_interleaved" : "store_throughput";
   for (int i = 0; i < 8; i++) lines.push_back(priv_base(0) + longint'(i) * 64);
   warm_lines(0, lines);
   if (interleaved) begin
@@ -122,7 +124,7 @@ task automatic t_store_throughput(bit interleaved);
       op.pipe_pref = p;
     end
     sa = interleaved ? slines[i % 4] + longint'(i / 4 % 8) * 8 : slines[i / 8] + longint'(i % 8) * 8;
-    void'(st(0, sa, 3, 64'h5A00_0000 + longint'(i)));
+    void'(st(0, sa, narrow ? 2 : 3, 64'h5A00_0000 + longint'(i)));
   end
   wait_core_idle("loads and stores");
   first = core.data_log_cycle[0];
@@ -133,15 +135,15 @@ task automatic t_store_throughput(bit interleaved);
   stores = 0;
   foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] >= lo && core.data_log_cycle[i] <= hi) loads++;
   foreach (core.store_log_cycle[i]) if (core.store_log_cycle[i] >= lo && core.store_log_cycle[i] <= hi) stores++;
-  $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d steady cycles (target 2.0 and 1.0)",
-           name, real'(loads) / real'(hi - lo + 1), real'(stores) / real'(hi - lo + 1), hi - lo + 1);
+  $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d steady cycles (target 2.0 and %s)",
+           name, real'(loads) / real'(hi - lo + 1), real'(stores) / real'(hi - lo + 1), hi - lo + 1,
+           narrow ? "0.5" : "1.0");
   core.keep_data_log = 0;
   core.burst = 0;
   core.oldest_first = 0;
   core.backoff_max = 3;
-  if (loads < 2 * (hi - lo + 1) || stores < (hi - lo + 1))
-    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below two loads and one store per cycle",
-           name, loads, stores, hi - lo + 1);
+  if (loads < 2 * (hi - lo + 1) || (narrow ? 2 * stores < (hi - lo + 1) : stores < (hi - lo + 1)))
+    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below the target", name, loads, stores, hi - lo + 1);
 endtask
 
 task automatic t_miss_refill();
@@ -1248,6 +1250,7 @@ task automatic run_test(string name);
     "hit_latency":                 t_hit_latency();
     "store_throughput":            t_store_throughput(0);
     "store_throughput_interleaved": t_store_throughput(1);
+    "store_throughput_narrow":     t_store_throughput(1, 1);
     "two_loads_per_cycle":         t_two_loads_per_cycle();
     "miss_refill":                 t_miss_refill();
     "hit_under_fill":              t_hit_under_fill();

@@ -2,7 +2,8 @@
 module lw_array #(
     parameter SETS  = 64,
     parameter SET_W = $clog2(SETS),
-    parameter TAG_W = 44 - 6 - SET_W
+    parameter TAG_W = 44 - 6 - SET_W,
+    parameter BG_CLIENTS = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -52,15 +53,15 @@ module lw_array #(
     input wire [        3:0] stw_state,
 
     // BACKGROUND BANK TRAFFIC
-    input  wire [        3:0] bg_req,
-    input  wire [        3:0] bg_write,
-    input  wire [        3:0] bg_thread,
-    input  wire [       31:0] bg_mask,
-    input  wire [4*SET_W-1:0] bg_set,
-    input  wire [       11:0] bg_way,
-    input  wire [     2047:0] bg_wdata,
-    output wire [       31:0] bg_gnt,
-    output wire [     2047:0] bg_rdata
+    input  wire [     BG_CLIENTS-1:0] bg_req,
+    input  wire [     BG_CLIENTS-1:0] bg_write,
+    input  wire [     BG_CLIENTS-1:0] bg_thread,
+    input  wire [   8*BG_CLIENTS-1:0] bg_mask,
+    input  wire [BG_CLIENTS*SET_W-1:0] bg_set,
+    input  wire [   3*BG_CLIENTS-1:0] bg_way,
+    input  wire [ 512*BG_CLIENTS-1:0] bg_wdata,
+    output wire [   8*BG_CLIENTS-1:0] bg_gnt,
+    output wire [ 512*BG_CLIENTS-1:0] bg_rdata
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
@@ -68,7 +69,7 @@ module lw_array #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam MACROS = 2 * LW_BANKS;
-  localparam REQS = 6;
+  localparam REQS = 2 + BG_CLIENTS;
 
   wire [  MACROS*REQS-1:0] arb_gnt;
   wire [       MACROS-1:0] pipe0_pick;
@@ -81,7 +82,8 @@ module lw_array #(
   wire [    MACROS*64-1:0] macro_rdata;
   wire [   2*LW_BANKS-1:0] pipe_miss_gnt;
   reg  [              1:0] pipe_half_s3;
-  reg  [LW_BG_CLIENTS-1:0] bg_half_q;
+  reg  [   BG_CLIENTS-1:0] bg_half_q;
+  integer                  k_half;
 
   // TAGS AND STATE
   lw_array_tags #(
@@ -134,8 +136,8 @@ module lw_array #(
         wire    [ REQS-1:0] req;
         wire    [ REQS-1:0] pick;
         wire    [ REQS-1:0] gnt;
-        wire                use_bg;
-        reg     [      1:0] bg_sel;
+        reg                 we_sel;
+        reg     [     63:0] wdata_sel;
         reg     [      1:0] way_sel;
         reg     [SET_W-1:0] set_sel;
         reg     [      7:0] addr;
@@ -143,11 +145,13 @@ module lw_array #(
 
         assign req[0] = bank_req_s2[0] & bank_mask_s2[b] & (bank_way_s2[2] == h);
         assign req[1] = bank_req_s2[1] & bank_mask_s2[8+b] & (bank_way_s2[5] == h);
-        for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin : g_bg
+        for (c = 0; c < BG_CLIENTS; c = c + 1) begin : g_bg
           assign req[2+c] = bg_req[c] & bg_mask[8*c+b] & (bg_way[3*c+2] == h);
         end
 
-        lw_bank_arb u_arb (
+        lw_bank_arb #(
+            .CLIENTS(BG_CLIENTS)
+        ) u_arb (
             .clk   (clk),
             .rst_n (rst_n),
             .req   (req),
@@ -160,20 +164,21 @@ module lw_array #(
         assign pipe1_pick[M]         = req[0] & pick[1];
         assign gnt                   = revoke[M] ? {REQS{1'b0}} : pick;
         assign arb_gnt[M*REQS+:REQS] = gnt;
-        assign use_bg                = |gnt[5:2];
 
         always @(*) begin
-          bg_sel  = 2'd0;
+          we_sel    = 1'b0;
+          wdata_sel = 64'h0;
           way_sel = bank_way_s2[1:0];
           set_sel = bank_set_s2[0+:SET_W];
           if (gnt[1]) begin
             way_sel = bank_way_s2[4:3];
             set_sel = bank_set_s2[SET_W+:SET_W];
           end
-          for (k = 0; k < LW_BG_CLIENTS; k = k + 1) begin
+          for (k = 0; k < BG_CLIENTS; k = k + 1) begin
             if (gnt[2+k]) begin
-              bg_sel  = k[1:0];
-              way_sel = bg_way[3*k+:2];
+              we_sel    = bg_write[k];
+              wdata_sel = bg_wdata[512*k+64*b+:64];
+              way_sel   = bg_way[3*k+:2];
               set_sel = bg_set[k*SET_W+:SET_W];
             end
           end
@@ -188,9 +193,9 @@ module lw_array #(
         lw_sram_1p u_sram (
             .clk  (clk),
             .ce   (|gnt),
-            .we   (use_bg & bg_write[bg_sel]),
+            .we   (we_sel),
             .addr (addr),
-            .wdata(bg_wdata[512*bg_sel+64*b+:64]),
+            .wdata(wdata_sel),
             .rdata(macro_rdata[64*M+:64])
         );
       end
@@ -220,7 +225,7 @@ module lw_array #(
 
   // BACKGROUND GRANTS
   generate
-    for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin : g_bg_gnt
+    for (c = 0; c < BG_CLIENTS; c = c + 1) begin : g_bg_gnt
       for (b = 0; b < LW_BANKS; b = b + 1) begin : g_bg_bank
         assign bg_gnt[8*c+b] = arb_gnt[(2*b)*REQS+2+c] | arb_gnt[(2*b+1)*REQS+2+c];
       end
@@ -230,14 +235,16 @@ module lw_array #(
   // READ DATA
   always @(posedge clk) begin
     pipe_half_s3 <= {bank_way_s2[5], bank_way_s2[2]};
-    bg_half_q    <= {bg_way[11], bg_way[8], bg_way[5], bg_way[2]};
+    for (k_half = 0; k_half < BG_CLIENTS; k_half = k_half + 1) begin
+      bg_half_q[k_half] <= bg_way[3*k_half+2];
+    end
   end
 
   generate
     for (b = 0; b < LW_BANKS; b = b + 1) begin : g_rdata
       assign bank_data_s3[64*b+:64]     = macro_rdata[64*(2*b+pipe_half_s3[0])+:64];
       assign bank_data_s3[512+64*b+:64] = macro_rdata[64*(2*b+pipe_half_s3[1])+:64];
-      for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin : g_bg
+      for (c = 0; c < BG_CLIENTS; c = c + 1) begin : g_bg
         assign bg_rdata[512*c+64*b+:64] = macro_rdata[64*(2*b+bg_half_q[c])+:64];
       end
     end

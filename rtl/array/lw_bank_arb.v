@@ -1,22 +1,24 @@
 // Grant of one data macro among the two load pipes and four background clients.
-module lw_bank_arb (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire [5:0] req,     // pipe 0, pipe 1, background 0 to 3
-    input  wire [5:0] thread,
-    input  wire       revoke,  // grant withdrawn after the fact, state kept
-    output reg  [5:0] gnt
+module lw_bank_arb #(
+    parameter CLIENTS = 6
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire [CLIENTS+1:0] req,     // pipe 0, pipe 1, then the background clients
+    input  wire [CLIENTS+1:0] thread,
+    input  wire                 revoke,  // grant withdrawn after the fact, state kept
+    output reg  [CLIENTS+1:0] gnt
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
   `include "lw_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam REQS = 6;
+  localparam REQS = 2 + CLIENTS;
   localparam AGE_W = 4;
   localparam AGE_MAX = 4'd8;
 
-  reg     [AGE_W-1:0] age_q      [0:LW_BG_CLIENTS-1];
+  reg     [AGE_W-1:0] age_q      [0:CLIENTS-1];
   reg     [      2:0] ptr_q      [              0:1];
   reg                 pref_q;
 
@@ -40,7 +42,7 @@ module lw_bank_arb (
   // Background waits for macros a load holds this cycle until it has aged.
   always @(*) begin
     cont[1:0] = req[1:0];
-    for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin
+    for (c = 0; c < CLIENTS; c = c + 1) begin
       cont[2+c] = req[2+c] & (~load_claim | (age_q[c] >= AGE_MAX));
     end
   end
@@ -83,7 +85,7 @@ module lw_bank_arb (
       pref_q   <= 1'b0;
       ptr_q[0] <= 3'd0;
       ptr_q[1] <= 3'd0;
-      for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin
+      for (c = 0; c < CLIENTS; c = c + 1) begin
         age_q[c] <= {AGE_W{1'b0}};
       end
     end else begin
@@ -93,7 +95,7 @@ module lw_bank_arb (
       if (found && !revoke) begin
         ptr_q[sel_thread] <= (winner == REQS - 1) ? 3'd0 : winner + 3'd1;
       end
-      for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin
+      for (c = 0; c < CLIENTS; c = c + 1) begin
         if (req[2+c] && !gnt[2+c]) begin
           age_q[c] <= (age_q[c] >= AGE_MAX) ? AGE_MAX : age_q[c] + 4'd1;
         end else begin

@@ -5,7 +5,8 @@ module lw_coh #(
     parameter TAG_W     = 32,
     parameter LINE_W    = 38,
     parameter SRC_W     = 4,
-    parameter WBB_IDX_W = 3
+    parameter WBB_IDX_W = 3,
+    parameter DRAIN_PINS = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -109,9 +110,9 @@ module lw_coh #(
     output wire             pin_valid,
     output wire [SET_W-1:0] pin_set,
     output wire [      2:0] pin_way,
-    input  wire             drain_pin_valid,
-    input  wire [SET_W-1:0] drain_pin_set,
-    input  wire [      2:0] drain_pin_way,
+    input  wire [      DRAIN_PINS-1:0] drain_pin_valid,
+    input  wire [DRAIN_PINS*SET_W-1:0] drain_pin_set,
+    input  wire [    DRAIN_PINS*3-1:0] drain_pin_way,
 
     // ORDERING NOTIFICATION AND ERROR
     output wire              ntf_valid,
@@ -383,7 +384,8 @@ module lw_coh #(
       .SET_W    (SET_W),
       .TAG_W    (TAG_W),
       .LINE_W   (LINE_W),
-      .WBB_IDX_W(WBB_IDX_W)
+      .WBB_IDX_W(WBB_IDX_W),
+      .DRAIN_PINS(DRAIN_PINS)
   ) u_probe (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -4,7 +4,8 @@ module lw_coh_probe #(
     parameter SET_W     = 6,
     parameter TAG_W     = 32,
     parameter LINE_W    = 38,
-    parameter WBB_IDX_W = 3
+    parameter WBB_IDX_W = 3,
+    parameter DRAIN_PINS = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -70,9 +71,9 @@ module lw_coh_probe #(
     output wire             pin_valid,
     output wire [SET_W-1:0] pin_set,
     output wire [      2:0] pin_way,
-    input  wire             drain_pin_valid,
-    input  wire [SET_W-1:0] drain_pin_set,
-    input  wire [      2:0] drain_pin_way,
+    input  wire [      DRAIN_PINS-1:0] drain_pin_valid,
+    input  wire [DRAIN_PINS*SET_W-1:0] drain_pin_set,
+    input  wire [    DRAIN_PINS*3-1:0] drain_pin_way,
 
     // ORDERING NOTIFICATION
     output wire              ntf_valid,
@@ -96,6 +97,7 @@ module lw_coh_probe #(
   localparam ST_ANSWER = 3'd7;
 
   integer b;
+  integer pin_i;
 
   reg [ST_W-1:0] prb_st_q;
   reg prb_op_q;
@@ -118,7 +120,17 @@ module lw_coh_probe #(
   wire prb_rsp_hit = (prb_st_q == ST_RESULT) && mnt_rsp_valid && mnt_rsp_hit;
   wire prb_rsp_miss = (prb_st_q == ST_RESULT) && mnt_rsp_valid && !mnt_rsp_hit;
   wire [2:0] prb_hit_way = prb_rsp_hit ? mnt_rsp_way : prb_way_q;
-  wire prb_drain_busy = drain_pin_valid && drain_pin_set == prb_set && drain_pin_way == prb_hit_way;
+  reg prb_drain_busy;
+
+  always @* begin
+    prb_drain_busy = 1'b0;
+    for (pin_i = 0; pin_i < DRAIN_PINS; pin_i = pin_i + 1) begin
+      if (drain_pin_valid[pin_i] && (drain_pin_set[pin_i*SET_W+:SET_W] == prb_set) &&
+          (drain_pin_way[pin_i*3+:3] == prb_hit_way)) begin
+        prb_drain_busy = 1'b1;
+      end
+    end
+  end
 
   // NEW STATE
   wire [LW_ST_W-1:0] prb_new_state = (prb_op_q == LW_PRB_TON) ? LW_ST_I :

@@ -6,7 +6,8 @@ module lw_csb #(
     parameter PA_W           = 44,
     parameter SET_W          = 6,
     parameter TAG_W          = PA_W - 6 - SET_W,
-    parameter LINE_W         = PA_W - 6
+    parameter LINE_W         = PA_W - 6,
+    parameter PINS           = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -44,24 +45,37 @@ module lw_csb #(
     output wire [      2:0] stw_way,
     output wire [      1:0] stw_state,
 
-    // BACKGROUND BANK PORT
-    output wire             bg_req,
-    output wire             bg_write,
-    output wire             bg_thread,
-    output wire [      7:0] bg_mask,
-    output wire [SET_W-1:0] bg_set,
-    output wire [      2:0] bg_way,
-    output reg  [    511:0] bg_wdata,
-    input  wire [      7:0] bg_gnt,
-    input  wire [    511:0] bg_rdata,
+    // BANK WRITES
+    output wire             bg_wr_req,
+    output wire             bg_wr_thread,
+    output wire [      7:0] bg_wr_mask,
+    output wire [SET_W-1:0] bg_wr_set,
+    output wire [      2:0] bg_wr_way,
+    output wire [    511:0] bg_wr_data,
+    input  wire [      7:0] bg_wr_gnt,
 
-    // PINS
-    output wire             pin_valid,
-    output wire [SET_W-1:0] pin_set,
-    output wire [      2:0] pin_way,
-    input  wire             probe_pin_valid,
-    input  wire [SET_W-1:0] probe_pin_set,
-    input  wire [      2:0] probe_pin_way,
+    // BANK READS
+    output wire             bg_rd_req,
+    output wire             bg_rd_thread,
+    output wire [      7:0] bg_rd_mask,
+    output wire [SET_W-1:0] bg_rd_set,
+    output wire [      2:0] bg_rd_way,
+    input  wire [      7:0] bg_rd_gnt,
+    input  wire [    511:0] bg_rd_data,
+
+    // PINS, VICTIMS AND LOCKS
+    output wire [      PINS-1:0] pin_valid,
+    output wire [PINS*SET_W-1:0] pin_set,
+    output wire [    PINS*3-1:0] pin_way,
+    input  wire                  probe_pin_valid,
+    input  wire [     SET_W-1:0] probe_pin_set,
+    input  wire [           2:0] probe_pin_way,
+    input  wire                  inv_valid,
+    input  wire [     SET_W-1:0] inv_set,
+    input  wire [           2:0] inv_way,
+    input  wire                  lock_valid,
+    input  wire [     SET_W-1:0] lock_set,
+    input  wire [           2:0] lock_way,
 
     // ORDERING NOTIFICATION
     output wire              ntf_valid,
@@ -96,20 +110,24 @@ module lw_csb #(
   localparam CNT_W = CSB_IDX_W + 1;
   localparam HOLD_W = 3;
   localparam [HOLD_W-1:0] OPEN_HOLD = 3'd4;  // idle cycles before a thread's newest entry may drain
+  localparam LIFE_W = 5;
+  localparam [LIFE_W-1:0] OPEN_LIFE = 5'd16;  // cycles as the newest entry before it may drain
 
   integer                                 bit_i;
   integer                                 search_i;
   integer                                 open_t;
   integer                                 hold_t;
+  integer                                 wait_i;
   integer                                 fwd_p;
   integer                                 fwd_i;
-  integer                                 fwd_k;
-  integer                                 fwd_pos;
 
   // ENTRY STATE
   reg     [              CSB_ENTRIES-1:0] ent_valid_q;
   reg     [              CSB_ENTRIES-1:0] ent_thread_q;
-  reg     [              CSB_ENTRIES-1:0] ent_lock_q;  // owned by the drain engine
+  reg     [              CSB_ENTRIES-1:0] ent_lock_q;  // in the drain pipeline
+  reg     [              CSB_ENTRIES-1:0] ent_closed_q;  // drain is writing it, takes no more stores
+  reg     [              CSB_ENTRIES-1:0] ent_wait_q;  // older entry of the line still valid
+  reg     [    CSB_ENTRIES*CSB_IDX_W-1:0] ent_pred_q;
   reg     [              CSB_ENTRIES-1:0] ent_miss_q;  // store miss accepted, waiting for the fill
   reg     [              CSB_ENTRIES-1:0] ent_filled_q;
   reg     [            CSB_ENTRIES*3-1:0] ent_fill_way_q;
@@ -118,14 +136,11 @@ module lw_csb #(
   reg     [ CSB_ENTRIES*LW_LINE_BITS-1:0] ent_data_q;
 
   // DRAIN EVENTS
-  wire                                    take_valid;
-  wire    [                CSB_IDX_W-1:0] take_idx;
-  wire                                    release_valid;
-  wire    [                CSB_IDX_W-1:0] release_idx;
-  wire                                    park_valid;
-  wire    [                CSB_IDX_W-1:0] park_idx;
-  wire                                    free_valid;
-  wire    [                CSB_IDX_W-1:0] free_idx;
+  wire    [              CSB_ENTRIES-1:0] take_vec;
+  wire    [              CSB_ENTRIES-1:0] close_vec;
+  wire    [              CSB_ENTRIES-1:0] release_vec;
+  wire    [              CSB_ENTRIES-1:0] park_vec;
+  wire    [              CSB_ENTRIES-1:0] free_vec;
 
   // COMMIT DECODE
   wire    [                   LINE_W-1:0] cmt_line;
@@ -135,13 +150,15 @@ module lw_csb #(
   wire    [             LW_LINE_BITS-1:0] cmt_line_data;
   reg     [             LW_LINE_BITS-1:0] cmt_line_bits;
   reg     [              CSB_ENTRIES-1:0] cmt_hit;
-  reg     [                CSB_IDX_W-1:0] cmt_hit_idx;
+  reg     [                CSB_IDX_W-1:0] cmt_open_idx;
+  reg     [                CSB_IDX_W-1:0] cmt_closed_idx;
   reg     [                CSB_IDX_W-1:0] cmt_free_idx;
   reg                                     cmt_free_any;
   reg     [                    CNT_W-1:0] cnt_t0;
   reg     [                    CNT_W-1:0] cnt_t1;
   wire                                    cmt_hit_any;
-  wire                                    cmt_hit_lock;
+  wire                                    cmt_hit_closed;
+  wire                                    cmt_after;
   wire                                    cmt_at_cap;
   wire                                    cmt_fire;
   wire                                    cmt_merge;
@@ -170,18 +187,24 @@ module lw_csb #(
   end
 
   // ENTRY SEARCH AND COUNTS
+  // A store merges into the open entry of its line. When the line has only a closed entry, the
+  // store opens a second one, which drains after the closed one.
   always @* begin
-    cmt_hit      = {CSB_ENTRIES{1'b0}};
-    cmt_hit_idx  = {CSB_IDX_W{1'b0}};
-    cmt_free_idx = {CSB_IDX_W{1'b0}};
-    cmt_free_any = 1'b0;
-    cnt_t0       = {CNT_W{1'b0}};
-    cnt_t1       = {CNT_W{1'b0}};
+    cmt_hit        = {CSB_ENTRIES{1'b0}};
+    cmt_open_idx   = {CSB_IDX_W{1'b0}};
+    cmt_closed_idx = {CSB_IDX_W{1'b0}};
+    cmt_free_idx   = {CSB_IDX_W{1'b0}};
+    cmt_free_any   = 1'b0;
+    cnt_t0         = {CNT_W{1'b0}};
+    cnt_t1         = {CNT_W{1'b0}};
     for (search_i = CSB_ENTRIES - 1; search_i >= 0; search_i = search_i - 1) begin
       cmt_hit[search_i] = ent_valid_q[search_i] && (ent_thread_q[search_i] == cmt_thread) &&
                    (ent_line_q[search_i*LINE_W+:LINE_W] == cmt_line);
-      if (cmt_hit[search_i]) begin
-        cmt_hit_idx = search_i[CSB_IDX_W-1:0];
+      if (cmt_hit[search_i] && !ent_closed_q[search_i]) begin
+        cmt_open_idx = search_i[CSB_IDX_W-1:0];
+      end
+      if (cmt_hit[search_i] && ent_closed_q[search_i]) begin
+        cmt_closed_idx = search_i[CSB_IDX_W-1:0];
       end
       if (!ent_valid_q[search_i]) begin
         cmt_free_idx = search_i[CSB_IDX_W-1:0];
@@ -196,39 +219,52 @@ module lw_csb #(
     end
   end
 
-  assign cmt_hit_any  = |cmt_hit;
-  assign cmt_hit_lock = |(cmt_hit & ent_lock_q);
+  assign cmt_hit_any    = |(cmt_hit & ~ent_closed_q);
+  assign cmt_hit_closed = |(cmt_hit & ent_closed_q);
+  assign cmt_after      = cmt_hit_closed && !free_vec[cmt_closed_idx];
   assign cmt_at_cap   = {{(32 - CNT_W) {1'b0}}, (cmt_thread ? cnt_t1 : cnt_t0)} >= CSB_THREAD_MAX;
-  assign cmt_ready    = rst_n && (cmt_hit_any ? !cmt_hit_lock : (cmt_free_any && !cmt_at_cap));
-  assign cmt_fire     = cmt_valid && cmt_ready;
-  assign cmt_merge    = cmt_fire && cmt_hit_any;
-  assign cmt_alloc    = cmt_fire && !cmt_hit_any;
-  assign cmt_idx      = cmt_hit_any ? cmt_hit_idx : cmt_free_idx;
+  assign cmt_ready      = rst_n && (cmt_hit_any || (cmt_free_any && !cmt_at_cap));
+  assign cmt_fire       = cmt_valid && cmt_ready;
+  assign cmt_merge      = cmt_fire && cmt_hit_any;
+  assign cmt_alloc      = cmt_fire && !cmt_hit_any;
+  assign cmt_idx        = cmt_hit_any ? cmt_open_idx : cmt_free_idx;
 
-  assign thread_busy  = {|(ent_valid_q & ent_thread_q), |(ent_valid_q & ~ent_thread_q)};
-  assign occ          = {cnt_t1, cnt_t0};
+  assign thread_busy    = {|(ent_valid_q & ent_thread_q), |(ent_valid_q & ~ent_thread_q)};
+  assign occ            = {cnt_t1, cnt_t0};
 
   // NEWEST ENTRY PER THREAD
   // A thread's newest entry is held back until it has seen no store for a few cycles, so a store
-  // stream to one line coalesces instead of waiting behind its own drain.
+  // stream to one line coalesces instead of waiting behind its own drain. The hold ends anyway once
+  // the entry is full or has been the newest for OPEN_LIFE cycles, so a line that the thread keeps
+  // storing to still becomes visible.
   reg [            1:0] open_valid_q;
   reg [2*CSB_IDX_W-1:0] open_idx_q;
   reg [   2*HOLD_W-1:0] open_age_q;
+  reg [   2*LIFE_W-1:0] open_life_q;
   reg [CSB_ENTRIES-1:0] open_hold;
+  reg                   open_full;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_valid_q <= 2'b00;
       open_idx_q   <= {2 * CSB_IDX_W{1'b0}};
       open_age_q   <= {2 * HOLD_W{1'b0}};
+      open_life_q  <= {2 * LIFE_W{1'b0}};
     end else begin
       for (open_t = 0; open_t < 2; open_t = open_t + 1) begin
+        if (cmt_fire && (cmt_thread == open_t[0]) &&
+            (cmt_alloc || !open_valid_q[open_t] || (cmt_idx != open_idx_q[open_t*CSB_IDX_W+:CSB_IDX_W]))) begin
+          open_life_q[open_t*LIFE_W+:LIFE_W] <= {LIFE_W{1'b0}};
+        end else if (open_life_q[open_t*LIFE_W+:LIFE_W] != OPEN_LIFE) begin
+          open_life_q[open_t*LIFE_W+:LIFE_W] <= open_life_q[open_t*LIFE_W+:LIFE_W] + 1'b1;
+        end
+
         if (cmt_fire && (cmt_thread == open_t[0])) begin
           open_valid_q[open_t]                    <= 1'b1;
           open_idx_q[open_t*CSB_IDX_W+:CSB_IDX_W] <= cmt_idx;
           open_age_q[open_t*HOLD_W+:HOLD_W]       <= {HOLD_W{1'b0}};
         end else begin
-          if (free_valid && (free_idx == open_idx_q[open_t*CSB_IDX_W+:CSB_IDX_W])) begin
+          if (free_vec[open_idx_q[open_t*CSB_IDX_W+:CSB_IDX_W]]) begin
             open_valid_q[open_t] <= 1'b0;
           end
           if (open_age_q[open_t*HOLD_W+:HOLD_W] != OPEN_HOLD) begin
@@ -242,7 +278,9 @@ module lw_csb #(
   always @* begin
     open_hold = {CSB_ENTRIES{1'b0}};
     for (hold_t = 0; hold_t < 2; hold_t = hold_t + 1) begin
-      if (open_valid_q[hold_t] && (open_age_q[hold_t*HOLD_W+:HOLD_W] != OPEN_HOLD)) begin
+      open_full = &ent_mask_q[open_idx_q[hold_t*CSB_IDX_W+:CSB_IDX_W]*LW_LINE_BYTES+:LW_LINE_BYTES];
+      if (open_valid_q[hold_t] && (open_age_q[hold_t*HOLD_W+:HOLD_W] != OPEN_HOLD) &&
+          (open_life_q[hold_t*LIFE_W+:LIFE_W] != OPEN_LIFE) && !open_full) begin
         open_hold[open_idx_q[hold_t*CSB_IDX_W+:CSB_IDX_W]] = 1'b1;
       end
     end
@@ -253,7 +291,7 @@ module lw_csb #(
   wire [CSB_ENTRIES-1:0] ent_drain_ready;
 
   assign ent_fill_ready  = ent_valid_q & ent_miss_q & ent_filled_q & ~ent_lock_q;
-  assign ent_drain_ready = ent_valid_q & ~ent_miss_q & ~ent_lock_q & ~open_hold;
+  assign ent_drain_ready = ent_valid_q & ~ent_miss_q & ~ent_lock_q & ~ent_wait_q & ~open_hold;
 
   // DRAIN ENGINE
   lw_csb_drain #(
@@ -261,7 +299,8 @@ module lw_csb #(
       .CSB_IDX_W  (CSB_IDX_W),
       .SET_W      (SET_W),
       .TAG_W      (TAG_W),
-      .LINE_W     (LINE_W)
+      .LINE_W     (LINE_W),
+      .PINS       (PINS)
   ) u_drain (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -272,14 +311,14 @@ module lw_csb #(
       .ent_line       (ent_line_q),
       .ent_mask       (ent_mask_q),
       .ent_data       (ent_data_q),
-      .take_valid     (take_valid),
-      .take_idx       (take_idx),
-      .release_valid  (release_valid),
-      .release_idx    (release_idx),
-      .park_valid     (park_valid),
-      .park_idx       (park_idx),
-      .free_valid     (free_valid),
-      .free_idx       (free_idx),
+      .merge_valid    (cmt_merge),
+      .merge_idx      (cmt_open_idx),
+      .merge_mask     (cmt_line_mask),
+      .take_vec       (take_vec),
+      .close_vec      (close_vec),
+      .release_vec    (release_vec),
+      .park_vec       (park_vec),
+      .free_vec       (free_vec),
       .mnt_req        (mnt_req),
       .mnt_set        (mnt_set),
       .mnt_tag        (mnt_tag),
@@ -292,21 +331,32 @@ module lw_csb #(
       .stw_set        (stw_set),
       .stw_way        (stw_way),
       .stw_state      (stw_state),
-      .bg_req         (bg_req),
-      .bg_write       (bg_write),
-      .bg_thread      (bg_thread),
-      .bg_mask        (bg_mask),
-      .bg_set         (bg_set),
-      .bg_way         (bg_way),
-      .bg_wdata       (bg_wdata),
-      .bg_gnt         (bg_gnt),
-      .bg_rdata       (bg_rdata),
+      .bg_wr_req      (bg_wr_req),
+      .bg_wr_thread   (bg_wr_thread),
+      .bg_wr_mask     (bg_wr_mask),
+      .bg_wr_set      (bg_wr_set),
+      .bg_wr_way      (bg_wr_way),
+      .bg_wr_data     (bg_wr_data),
+      .bg_wr_gnt      (bg_wr_gnt),
+      .bg_rd_req      (bg_rd_req),
+      .bg_rd_thread   (bg_rd_thread),
+      .bg_rd_mask     (bg_rd_mask),
+      .bg_rd_set      (bg_rd_set),
+      .bg_rd_way      (bg_rd_way),
+      .bg_rd_gnt      (bg_rd_gnt),
+      .bg_rd_data     (bg_rd_data),
       .pin_valid      (pin_valid),
       .pin_set        (pin_set),
       .pin_way        (pin_way),
       .probe_pin_valid(probe_pin_valid),
       .probe_pin_set  (probe_pin_set),
       .probe_pin_way  (probe_pin_way),
+      .inv_valid      (inv_valid),
+      .inv_set        (inv_set),
+      .inv_way        (inv_way),
+      .lock_valid     (lock_valid),
+      .lock_set       (lock_set),
+      .lock_way       (lock_way),
       .ntf_valid      (ntf_valid),
       .ntf_line       (ntf_line),
       .ntf_thread_mask(ntf_thread_mask),
@@ -316,6 +366,7 @@ module lw_csb #(
       .sm_req_line    (sm_req_line),
       .sm_req_upgrade (sm_req_upgrade),
       .sm_req_way     (sm_req_way),
+      .sm_req_ready   (sm_req_ready),
       .sm_done_valid  (sm_done_valid),
       .sm_done_idx    (sm_done_idx),
       .line_chk_line  (line_chk_line),
@@ -323,42 +374,33 @@ module lw_csb #(
   );
 
   // ENTRY CONTROL
+  reg [CSB_ENTRIES-1:0] alloc_vec;
+  reg [CSB_ENTRIES-1:0] fill_vec;
+  reg [CSB_ENTRIES-1:0] pred_free;
+
+  always @* begin
+    for (wait_i = 0; wait_i < CSB_ENTRIES; wait_i = wait_i + 1) begin
+      alloc_vec[wait_i] = cmt_alloc && (cmt_free_idx == wait_i[CSB_IDX_W-1:0]);
+      fill_vec[wait_i]  = sm_fill_valid && (sm_fill_idx == wait_i[CSB_IDX_W-1:0]);
+      pred_free[wait_i] = free_vec[ent_pred_q[wait_i*CSB_IDX_W+:CSB_IDX_W]];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_valid_q  <= {CSB_ENTRIES{1'b0}};
       ent_lock_q   <= {CSB_ENTRIES{1'b0}};
+      ent_closed_q <= {CSB_ENTRIES{1'b0}};
+      ent_wait_q   <= {CSB_ENTRIES{1'b0}};
       ent_miss_q   <= {CSB_ENTRIES{1'b0}};
       ent_filled_q <= {CSB_ENTRIES{1'b0}};
     end else begin
-      if (cmt_alloc) begin
-        ent_valid_q[cmt_idx]  <= 1'b1;
-        ent_miss_q[cmt_idx]   <= 1'b0;
-        ent_filled_q[cmt_idx] <= 1'b0;
-      end
-
-      if (take_valid) begin
-        ent_lock_q[take_idx] <= 1'b1;
-      end
-
-      if (release_valid) begin
-        ent_lock_q[release_idx] <= 1'b0;
-      end
-
-      if (park_valid) begin
-        ent_lock_q[park_idx] <= 1'b0;
-        ent_miss_q[park_idx] <= sm_req_ready;
-      end
-
-      if (sm_fill_valid) begin
-        ent_filled_q[sm_fill_idx] <= 1'b1;
-      end
-
-      if (free_valid) begin
-        ent_valid_q[free_idx]  <= 1'b0;
-        ent_lock_q[free_idx]   <= 1'b0;
-        ent_miss_q[free_idx]   <= 1'b0;
-        ent_filled_q[free_idx] <= 1'b0;
-      end
+      ent_valid_q  <= (ent_valid_q | alloc_vec) & ~free_vec;
+      ent_lock_q   <= (ent_lock_q | take_vec) & ~release_vec & ~park_vec & ~free_vec;
+      ent_closed_q <= (ent_closed_q | close_vec) & ~alloc_vec & ~free_vec;
+      ent_wait_q   <= (ent_wait_q & ~pred_free & ~alloc_vec) | (alloc_vec & {CSB_ENTRIES{cmt_after}});
+      ent_miss_q   <= (ent_miss_q | park_vec) & ~alloc_vec & ~free_vec;
+      ent_filled_q <= (ent_filled_q | fill_vec) & ~alloc_vec & ~free_vec;
     end
   end
 
@@ -368,7 +410,7 @@ module lw_csb #(
       ent_thread_q[cmt_idx]                            <= cmt_thread;
       ent_line_q[cmt_idx*LINE_W+:LINE_W]               <= cmt_line;
       ent_mask_q[cmt_idx*LW_LINE_BYTES+:LW_LINE_BYTES] <= cmt_line_mask;
-      ent_data_q[cmt_idx*LW_LINE_BITS+:LW_LINE_BITS]   <= cmt_line_data;
+      ent_data_q[cmt_idx*LW_LINE_BITS+:LW_LINE_BITS]   <= cmt_line_data & cmt_line_bits;
     end else if (cmt_merge) begin
       ent_mask_q[cmt_idx*LW_LINE_BYTES+:LW_LINE_BYTES] <=
           ent_mask_q[cmt_idx*LW_LINE_BYTES+:LW_LINE_BYTES] | cmt_line_mask;
@@ -376,31 +418,43 @@ module lw_csb #(
           (ent_data_q[cmt_idx*LW_LINE_BITS+:LW_LINE_BITS] & ~cmt_line_bits) |
           (cmt_line_data & cmt_line_bits);
     end
+    if (cmt_alloc) begin
+      ent_pred_q[cmt_idx*CSB_IDX_W+:CSB_IDX_W] <= cmt_closed_idx;
+    end
     if (sm_fill_valid) begin
       ent_fill_way_q[sm_fill_idx*3+:3] <= sm_fill_way;
     end
   end
 
   // FORWARDING
+  // Bytes of the open entry of a line lie over those of its closed entry, and a commit accepted in
+  // the same cycle lies over both, so a load never misses its own latest store.
   reg [       LINE_W-1:0] fwd_line;
-  reg [     LW_OFF_W-1:0] fwd_off;
   reg [              7:0] fwd_size_mask;
+  reg [LW_LINE_BYTES-1:0] fwd_open_mask;
+  reg [ LW_LINE_BITS-1:0] fwd_open_data;
+  reg [LW_LINE_BYTES-1:0] fwd_closed_mask;
+  reg [ LW_LINE_BITS-1:0] fwd_closed_data;
   reg [LW_LINE_BYTES-1:0] fwd_line_mask;
   reg [ LW_LINE_BITS-1:0] fwd_line_data;
+  reg [ LW_LINE_BITS-1:0] fwd_open_bits;
+  reg [LW_LINE_BYTES+7:0] fwd_pad_mask;  // padded so that a read at any offset stays inside
+  reg [LW_LINE_BITS+63:0] fwd_pad_data;
   reg [              7:0] fwd_shift_mask;
   reg [             63:0] fwd_shift_data;
   reg [             15:0] fwd_mask_s2;
   reg [            127:0] fwd_data_s2;
+  reg                     fwd_match;
 
-  // A commit accepted in the same cycle is merged in, so a load never misses its own latest store.
   always @* begin
     fwd_mask_s2 = 16'h0000;
     fwd_data_s2 = 128'h0;
     for (fwd_p = 0; fwd_p < 2; fwd_p = fwd_p + 1) begin
-      fwd_line      = fwd_pa_s2[fwd_p*PA_W+LW_OFF_W+:LINE_W];
-      fwd_off       = fwd_pa_s2[fwd_p*PA_W+:LW_OFF_W];
-      fwd_line_mask = {LW_LINE_BYTES{1'b0}};
-      fwd_line_data = {LW_LINE_BITS{1'b0}};
+      fwd_line        = fwd_pa_s2[fwd_p*PA_W+LW_OFF_W+:LINE_W];
+      fwd_open_mask   = {LW_LINE_BYTES{1'b0}};
+      fwd_open_data   = {LW_LINE_BITS{1'b0}};
+      fwd_closed_mask = {LW_LINE_BYTES{1'b0}};
+      fwd_closed_data = {LW_LINE_BITS{1'b0}};
       case (fwd_size_s2[2*fwd_p+:2])
         LW_SIZE_B:   fwd_size_mask = 8'h01;
         LW_SIZE_H:   fwd_size_mask = 8'h03;
@@ -408,26 +462,30 @@ module lw_csb #(
         default:     fwd_size_mask = 8'hFF;
       endcase
       for (fwd_i = 0; fwd_i < CSB_ENTRIES; fwd_i = fwd_i + 1) begin
-        if (ent_valid_q[fwd_i] && (ent_thread_q[fwd_i] == fwd_thread_s2[fwd_p]) &&
-            (ent_line_q[fwd_i*LINE_W+:LINE_W] == fwd_line)) begin
-          fwd_line_mask = fwd_line_mask | ent_mask_q[fwd_i*LW_LINE_BYTES+:LW_LINE_BYTES];
-          fwd_line_data = fwd_line_data | ent_data_q[fwd_i*LW_LINE_BITS+:LW_LINE_BITS];
+        fwd_match = ent_valid_q[fwd_i] && (ent_thread_q[fwd_i] == fwd_thread_s2[fwd_p]) &&
+                    (ent_line_q[fwd_i*LINE_W+:LINE_W] == fwd_line);
+        if (fwd_match && !ent_closed_q[fwd_i]) begin
+          fwd_open_mask = fwd_open_mask | ent_mask_q[fwd_i*LW_LINE_BYTES+:LW_LINE_BYTES];
+          fwd_open_data = fwd_open_data | ent_data_q[fwd_i*LW_LINE_BITS+:LW_LINE_BITS];
+        end
+        if (fwd_match && ent_closed_q[fwd_i]) begin
+          fwd_closed_mask = fwd_closed_mask | ent_mask_q[fwd_i*LW_LINE_BYTES+:LW_LINE_BYTES];
+          fwd_closed_data = fwd_closed_data | ent_data_q[fwd_i*LW_LINE_BITS+:LW_LINE_BITS];
         end
       end
+      for (bit_i = 0; bit_i < LW_LINE_BYTES; bit_i = bit_i + 1) begin
+        fwd_open_bits[8*bit_i+:8] = {8{fwd_open_mask[bit_i]}};
+      end
+      fwd_line_mask = fwd_closed_mask | fwd_open_mask;
+      fwd_line_data = (fwd_closed_data & ~fwd_open_bits) | fwd_open_data;
       if (cmt_fire && (cmt_thread == fwd_thread_s2[fwd_p]) && (cmt_line == fwd_line)) begin
         fwd_line_mask = fwd_line_mask | cmt_line_mask;
         fwd_line_data = (fwd_line_data & ~cmt_line_bits) | (cmt_line_data & cmt_line_bits);
       end
-      for (fwd_k = 0; fwd_k < 8; fwd_k = fwd_k + 1) begin
-        fwd_pos = fwd_k + {{(32 - LW_OFF_W) {1'b0}}, fwd_off};
-        if (fwd_pos < LW_LINE_BYTES) begin
-          fwd_shift_mask[fwd_k]      = fwd_line_mask[fwd_pos];
-          fwd_shift_data[8*fwd_k+:8] = fwd_line_data[8*fwd_pos+:8];
-        end else begin
-          fwd_shift_mask[fwd_k]      = 1'b0;
-          fwd_shift_data[8*fwd_k+:8] = 8'h00;
-        end
-      end
+      fwd_pad_mask   = {8'h00, fwd_line_mask};
+      fwd_pad_data   = {64'h0, fwd_line_data};
+      fwd_shift_mask = fwd_pad_mask[{1'b0, fwd_pa_s2[fwd_p*PA_W+:LW_OFF_W]}+:8];
+      fwd_shift_data = fwd_pad_data[{1'b0, fwd_pa_s2[fwd_p*PA_W+:LW_OFF_W], 3'b000}+:64];
       fwd_mask_s2[8*fwd_p+:8]   = fwd_valid_s2[fwd_p] ? (fwd_shift_mask & fwd_size_mask) : 8'h00;
       fwd_data_s2[64*fwd_p+:64] = fwd_shift_data;
     end

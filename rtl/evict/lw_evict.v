@@ -8,7 +8,8 @@ module lw_evict #(
     parameter SETS           = 64,
     parameter SET_W          = 6,
     parameter TAG_W          = 32,
-    parameter LINE_W         = 38
+    parameter LINE_W         = 38,
+    parameter PINS           = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -32,9 +33,9 @@ module lw_evict #(
     input wire [      MSHRS-1:0] rsv_valid,
     input wire [MSHRS*SET_W-1:0] rsv_set,
     input wire [    MSHRS*3-1:0] rsv_way,
-    input wire [            1:0] pin_valid,
-    input wire [    2*SET_W-1:0] pin_set,
-    input wire [            5:0] pin_way,
+    input wire [       PINS-1:0] pin_valid,  // drain pins, then the probe pin
+    input wire [ PINS*SET_W-1:0] pin_set,
+    input wire [     PINS*3-1:0] pin_way,
 
     // ARRAY
     output wire [  SET_W-1:0] arr_set,
@@ -133,7 +134,7 @@ module lw_evict #(
 
   always @* begin
     evict_pin_ways = {LW_WAYS{1'b0}};
-    for (p = 0; p < 2; p = p + 1) begin
+    for (p = 0; p < PINS; p = p + 1) begin
       if (pin_valid[p] && pin_set[p*SET_W+:SET_W] == vic_req_set) begin
         evict_pin_ways[pin_way[p*3+:3]] = 1'b1;
       end

@@ -176,7 +176,11 @@ localparam LW_BG_REFILL    = 0;
 localparam LW_BG_DRAIN     = 1;
 localparam LW_BG_WBB       = 2;
 localparam LW_BG_PROBE     = 3;
-localparam LW_BG_CLIENTS   = 4;
+localparam LW_BG_DRAIN_READ = 5;  // 4 is kept for the atomics unit
+localparam LW_BG_CLIENTS   = 6;
+
+// DRAIN PINS (read, merge, write and Upgrade stages)
+localparam LW_DRAIN_PINS   = 4;
 
 // MAINTENANCE PORT CLIENTS
 localparam LW_MNT_PROBE    = 0;

@@ -58,9 +58,10 @@ module tb_array;
   logic [       2047:0] bg_rdata;
 
   lw_array #(
-      .SETS (SETS),
-      .SET_W(SET_W),
-      .TAG_W(TAG_W)
+      .SETS      (SETS),
+      .SET_W     (SET_W),
+      .TAG_W     (TAG_W),
+      .BG_CLIENTS(4)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),

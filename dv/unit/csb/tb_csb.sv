@@ -14,6 +14,7 @@ module tb_csb;
   localparam int LINES = POOL_SETS * POOL_WAYS;
   localparam int SM_SLOTS = 4;
   localparam int WATCHDOG = 400000;
+  localparam int PINS = 4;
 
   localparam logic [1:0] ST_I = 2'd0;
   localparam logic [1:0] ST_S = 2'd1;
@@ -55,18 +56,29 @@ module tb_csb;
   logic [          SET_W-1:0] stw_set;
   logic [                2:0] stw_way;
   logic [                1:0] stw_state;
-  logic                       bg_req;
-  logic                       bg_write;
-  logic                       bg_thread;
-  logic [                7:0] bg_mask;
-  logic [          SET_W-1:0] bg_set;
-  logic [                2:0] bg_way;
-  logic [              511:0] bg_wdata;
-  logic [                7:0] bg_gnt;
-  logic [              511:0] bg_rdata;
-  logic                       pin_valid;
-  logic [          SET_W-1:0] pin_set;
-  logic [                2:0] pin_way;
+  logic                       bg_wr_req;
+  logic                       bg_wr_thread;
+  logic [                7:0] bg_wr_mask;
+  logic [          SET_W-1:0] bg_wr_set;
+  logic [                2:0] bg_wr_way;
+  logic [              511:0] bg_wr_data;
+  logic [                7:0] bg_wr_gnt;
+  logic                       bg_rd_req;
+  logic                       bg_rd_thread;
+  logic [                7:0] bg_rd_mask;
+  logic [          SET_W-1:0] bg_rd_set;
+  logic [                2:0] bg_rd_way;
+  logic [                7:0] bg_rd_gnt;
+  logic [              511:0] bg_rd_data;
+  logic [           PINS-1:0] pin_valid;
+  logic [     PINS*SET_W-1:0] pin_set;
+  logic [         PINS*3-1:0] pin_way;
+  logic                       inv_valid;
+  logic [          SET_W-1:0] inv_set;
+  logic [                2:0] inv_way;
+  logic                       lock_valid;
+  logic [          SET_W-1:0] lock_set;
+  logic [                2:0] lock_way;
   logic                       probe_pin_valid;
   logic [          SET_W-1:0] probe_pin_set;
   logic [                2:0] probe_pin_way;
@@ -102,7 +114,8 @@ module tb_csb;
       .PA_W          (PA_W),
       .SET_W         (SET_W),
       .TAG_W         (TAG_W),
-      .LINE_W        (LINE_W)
+      .LINE_W        (LINE_W),
+      .PINS          (PINS)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -131,21 +144,32 @@ module tb_csb;
       .stw_set        (stw_set),
       .stw_way        (stw_way),
       .stw_state      (stw_state),
-      .bg_req         (bg_req),
-      .bg_write       (bg_write),
-      .bg_thread      (bg_thread),
-      .bg_mask        (bg_mask),
-      .bg_set         (bg_set),
-      .bg_way         (bg_way),
-      .bg_wdata       (bg_wdata),
-      .bg_gnt         (bg_gnt),
-      .bg_rdata       (bg_rdata),
+      .bg_wr_req      (bg_wr_req),
+      .bg_wr_thread   (bg_wr_thread),
+      .bg_wr_mask     (bg_wr_mask),
+      .bg_wr_set      (bg_wr_set),
+      .bg_wr_way      (bg_wr_way),
+      .bg_wr_data     (bg_wr_data),
+      .bg_wr_gnt      (bg_wr_gnt),
+      .bg_rd_req      (bg_rd_req),
+      .bg_rd_thread   (bg_rd_thread),
+      .bg_rd_mask     (bg_rd_mask),
+      .bg_rd_set      (bg_rd_set),
+      .bg_rd_way      (bg_rd_way),
+      .bg_rd_gnt      (bg_rd_gnt),
+      .bg_rd_data     (bg_rd_data),
       .pin_valid      (pin_valid),
       .pin_set        (pin_set),
       .pin_way        (pin_way),
       .probe_pin_valid(probe_pin_valid),
       .probe_pin_set  (probe_pin_set),
       .probe_pin_way  (probe_pin_way),
+      .inv_valid      (inv_valid),
+      .inv_set        (inv_set),
+      .inv_way        (inv_way),
+      .lock_valid     (lock_valid),
+      .lock_set       (lock_set),
+      .lock_way       (lock_way),
       .ntf_valid      (ntf_valid),
       .ntf_line       (ntf_line),
       .ntf_thread_mask(ntf_thread_mask),
@@ -202,15 +226,49 @@ module tb_csb;
   logic [1:0] arr_state[LINES];
   logic [511:0] arr_data[LINES];
 
-  // REFERENCE: committed bytes not yet freed, per thread and line, and memory in free order
-  logic [63:0] ref_mask[2][LINES];
-  logic [511:0] ref_data[2][LINES];
+  // REFERENCE
+  // Committed stores not yet written, per thread and line in commit order, and memory in write
+  // order. The buffer may split a line's stores into several writes, so a notification retires the
+  // shortest prefix of the line's stores that explains the line as written.
+  typedef struct {
+    logic [63:0]  mask;
+    logic [511:0] data;
+  } ref_store_t;
+
+  ref_store_t ref_q[2][LINES][$];
   logic [511:0] ref_mem[LINES];
 
   function automatic int ref_count(int t);
     int n = 0;
-    for (int i = 0; i < LINES; i++) if (ref_mask[t][i] != 0) n++;
+    for (int i = 0; i < LINES; i++) if (ref_q[t][i].size() != 0) n++;
     return n;
+  endfunction
+
+  function automatic void ref_view(int t, int i, output logic [63:0] mask, output logic [511:0] data);
+    mask = '0;
+    data = '0;
+    foreach (ref_q[t][i][k]) begin
+      data = (data & ~expand(ref_q[t][i][k].mask)) | (ref_q[t][i][k].data & expand(ref_q[t][i][k].mask));
+      mask = mask | ref_q[t][i][k].mask;
+    end
+  endfunction
+
+  function automatic bit ref_retire(int t, int i, logic [511:0] line);
+    logic [511:0] img;
+    img = ref_mem[i];
+    foreach (ref_q[t][i][k]) begin
+      img = (img & ~expand(ref_q[t][i][k].mask)) | (ref_q[t][i][k].data & expand(ref_q[t][i][k].mask));
+      if (img === line) begin
+        for (int n = 0; n <= k; n++) void'(ref_q[t][i].pop_front());
+        ref_mem[i] = img;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int occ_of(int t);
+    return t ? int'(occ[2*CSB_IDX_W+1:CSB_IDX_W+1]) : int'(occ[CSB_IDX_W:0]);
   endfunction
 
   function automatic logic [511:0] expand(logic [63:0] mask);
@@ -241,28 +299,68 @@ module tb_csb;
     return -1;
   endfunction
 
-  // PROBE STAND-IN
+  // PROBE, VICTIM AND ATOMIC STAND-INS
+  // Each decides from the pins of its own cycle, as the probe engine, victim choice and the
+  // atomics unit do, and takes effect at the clock edge.
   bit          probe_active;
   int          probe_line;
   int          probe_timer;
+  bit          probe_try;
+  int          probe_try_line;
+  bit          evict_try;
+  int          evict_line;
+  bit          lock_active;
+  bit          lock_try;
+  int          lock_line;
+  int          lock_timer;
+
+  function automatic bit pinned_now(int i);
+    for (int p = 0; p < PINS; p++)
+      if (pin_valid[p] && pin_set[p*SET_W+:SET_W] == SET_W'(i % POOL_SETS) && pin_way[p*3+:3] == home_way(i))
+        return 1;
+    return 0;
+  endfunction
+
+  wire probe_start = probe_try && !pinned_now(probe_try_line);
+  wire lock_start = lock_try && !pinned_now(lock_line);
+
+  assign inv_valid = evict_try && !pinned_now(evict_line);
+  assign inv_set = SET_W'(evict_line % POOL_SETS);
+  assign inv_way = home_way(evict_line);
+  assign lock_valid = lock_active || lock_start;
+  assign lock_set = SET_W'(lock_line % POOL_SETS);
+  assign lock_way = home_way(lock_line);
 
   // ENVIRONMENT COMBINATIONAL ANSWERS
   logic [31:0] env_rand;
   int          req_line;
 
-  logic [ 7:0] bg_offer;
+  logic [ 7:0] wr_offer;
+  logic [ 7:0] rd_offer;
+  logic [ 7:0] macro_clash;
   bit          sm_line_free;
 
+  // The macros are one-port, so a read and a write of the same bank and half of the ways
+  // cannot both be granted. The write gets the macro when env_rand[30] is set.
+  always @* begin
+    for (int b = 0; b < 8; b++)
+      macro_clash[b] = bg_wr_req && bg_rd_req && bg_wr_mask[b] && bg_rd_mask[b] && (bg_wr_way[2] == bg_rd_way[2]);
+  end
+
   assign mnt_gnt = mnt_req && ((env_rand[6:0] % 7'd100) >= 7'(mnt_busy_pct));
-  assign bg_offer        = random_env ? (((env_rand[22:16] % 7'd100) >= 7'(gnt_pct)) ? env_rand[15:8] : 8'h00) : 8'hFF;
-  assign bg_gnt = (bg_req && !hold_banks) ? (bg_mask & bg_offer) : 8'h00;
+  assign wr_offer = random_env ? (((env_rand[22:16] % 7'd100) >= 7'(gnt_pct)) ? env_rand[15:8] : 8'h00) : 8'hFF;
+  assign rd_offer = random_env ? (((env_rand[22:16] % 7'd100) >= 7'(gnt_pct)) ? env_rand[14:7] : 8'h00) : 8'hFF;
+  assign bg_wr_gnt = (bg_wr_req && !hold_banks) ?
+      (bg_wr_mask & wr_offer & ~(macro_clash & {8{!env_rand[30]}})) : 8'h00;
+  assign bg_rd_gnt = (bg_rd_req && !hold_banks) ?
+      (bg_rd_mask & rd_offer & ~(macro_clash & {8{env_rand[30]}})) : 8'h00;
   assign line_chk_busy = hold_drain || line_held(line_index(line_chk_line));
   assign req_line = line_index(sm_req_line);
   assign sm_line_free = (req_line >= 0) && !line_held(req_line) && (free_slot() >= 0);
   assign sm_req_ready    = sm_req_valid && sm_line_free && ((env_rand[29:23] % 7'd100) < 7'(sm_ready_pct));
-  assign probe_pin_valid = probe_active;
-  assign probe_pin_set = SET_W'(probe_line % POOL_SETS);
-  assign probe_pin_way = home_way(probe_line);
+  assign probe_pin_valid = probe_active || probe_start;
+  assign probe_pin_set = SET_W'((probe_active ? probe_line : probe_try_line) % POOL_SETS);
+  assign probe_pin_way = home_way(probe_active ? probe_line : probe_try_line);
 
   // STIMULUS STATE
   bit              offer_valid      [2];
@@ -293,11 +391,15 @@ module tb_csb;
   int              n_refusals;
   int              n_rmw_reads;
   int              n_fwd_same_cycle;
+  int              n_read_beside_write;
+  int              n_victim_drops;
+  int              n_second_entries;
+  int              n_locks;
 
   task automatic fail(string msg);
     $display(
-        "tb_csb: drain state %0d entry %0d, valid %h lock %h miss %h filled %h, offers %0d %0d, cmt_valid %0d",
-        dut.u_drain.dr_state_q, dut.u_drain.dr_idx_q, dut.ent_valid_q, dut.ent_lock_q, dut.ent_miss_q,
+        "tb_csb: D1 %0d D5 %0d, valid %h lock %h miss %h filled %h, offers %0d %0d, cmt_valid %0d",
+        dut.u_drain.d1_valid_q, dut.u_drain.d5_valid_q, dut.ent_valid_q, dut.ent_lock_q, dut.ent_miss_q,
         dut.ent_filled_q, offer_valid[0], offer_valid[1], cmt_valid);
     for (int s = 0; s < SM_SLOTS; s++)
       $display(
@@ -328,6 +430,18 @@ module tb_csb;
     offer_pa[t]    = {line_addr(i), 6'(off)};
     offer_size[t]  = 2'(sz);
     offer_data[t]  = {$urandom, $urandom};
+    // Every byte of a random store changes the line as the thread sees it, so the reference can
+    // tell which of a line's stores a write contains.
+    begin
+      logic [ 63:0] m;
+      logic [511:0] d;
+      logic [511:0] seen;
+      ref_view(t, i, m, d);
+      seen = (ref_mem[i] & ~expand(m)) | (d & expand(m));
+      for (int k = 0; k < (1 << sz); k++) begin
+        while (offer_data[t][8*k+:8] == seen[8*(off+k)+:8]) offer_data[t][8*k+:8] = 8'($urandom);
+      end
+    end
   endfunction
 
   function automatic void set_offer(int t, int i, int off, int sz, logic [63:0] data);
@@ -352,8 +466,7 @@ module tb_csb;
     mask   = '0;
     data   = '0;
     if (!fwd_valid_s2[p] || i < 0) return;
-    m = ref_mask[t][i];
-    d = ref_data[t][i];
+    ref_view(t, i, m, d);
     if (cmt_valid && cmt_ready && int'(cmt_thread) == t && cmt_pa[PA_W-1:6] == fwd_pa_s2[p*PA_W+6+:LINE_W]) begin
       logic [ 63:0] cm;
       logic [511:0] cd;
@@ -380,9 +493,20 @@ module tb_csb;
     int          i;
     int          s;
     bit          fill_sent;
+    bit          p_active;
+    int          p_line;
+    bit          p_try;
+    int          p_try_line;
+    bit          e_try;
+    int          e_line;
+    bit          l_active;
+    bit          l_try;
+    int          l_line;
+    bit          new_line     [2];
 
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) fail("watchdog expired");
+    new_line = '{0, 0};
 
     if (!rst_n) begin
       mnt_rsp_valid <= 1'b0;
@@ -412,6 +536,23 @@ module tb_csb;
           end
         end
       end
+      // free and notification
+      // An entry frees at its last write and is notified in the next cycle, when a load no longer
+      // finds it, so the notification is applied before this cycle's forwarding is predicted.
+      if (ntf_valid) begin
+        if (ntf_thread_mask != 2'b01 && ntf_thread_mask != 2'b10)
+          fail("notification mask not one thread");
+        t = ntf_thread_mask[0] ? 1 : 0;
+        i = line_index(ntf_line);
+        if (i < 0 || ref_q[t][i].size() == 0)
+          fail("notification for a line the thread has not stored to");
+        if (!ref_retire(t, i, arr_data[i]))
+          fail($sformatf("line %0d after thread %0d drain matches no prefix of its stores", i, t));
+        if (arr_state[i] != ST_M) fail("drained line not in M");
+        ntf_log.push_back(t);
+        n_drains++;
+      end
+
       for (int p = 0; p < 2; p++) begin
         fwd_expect(p, em, ed);
         exp_mask_s3[8*p+:8]   <= em;
@@ -420,52 +561,32 @@ module tb_csb;
       exp_valid_s3 <= 1'b1;
 
       // scenario counts, read from the design only to show what was exercised
-      if (dut.u_drain.dr_state_q == 3'd2 && mnt_rsp_valid && dut.u_drain.rsp_writable && !dut.u_drain.rsp_take) n_aborts++;
+      if (dut.u_drain.d2_drop && dut.u_drain.d2_writable) n_aborts++;
       if (sm_req_valid && !sm_req_ready) n_refusals++;
-      if (bg_req && !bg_write && bg_gnt != 0) n_rmw_reads++;
+      if (bg_rd_req && bg_rd_gnt != 0) n_rmw_reads++;
+      if (bg_rd_gnt != 0 && bg_wr_gnt != 0) n_read_beside_write++;
+      if (inv_valid && dut.u_drain.d2_valid_q && !dut.u_drain.d2_fill_q && mnt_rsp_hit &&
+          inv_way == mnt_rsp_way && inv_set == dut.u_drain.d2_line_q[SET_W-1:0])
+        n_victim_drops++;
+      if (cmt_valid && cmt_ready && dut.cmt_after && !dut.cmt_hit_any) n_second_entries++;
       for (int p = 0; p < 2; p++)
       if (fwd_valid_s2[p] && cmt_valid && cmt_ready && fwd_thread_s2[p] == cmt_thread &&
             fwd_pa_s2[p*PA_W+6+:LINE_W] == cmt_pa[PA_W-1:6])
         n_fwd_same_cycle++;
 
       // commit acceptance rules
+      // A commit is refused only when it needs a new entry and none is free within the cap.
       if (cmt_valid) begin
         t = int'(cmt_thread);
         i = line_index(cmt_pa[PA_W-1:6]);
-        if (ref_mask[t][i] == 0 && ref_count(t) >= CSB_THREAD_MAX && cmt_ready)
-          fail("commit accepted past the thread cap");
-        if (ref_mask[t][i] == 0 && ref_count(0) + ref_count(1) >= CSB_ENTRIES && cmt_ready)
-          fail("commit accepted with every entry in use");
-        if (!cmt_ready && ref_mask[t][i] == 0 && ref_count(
-                t
-            ) < CSB_THREAD_MAX && ref_count(
-                0
-            ) + ref_count(
-                1
-            ) < CSB_ENTRIES)
+        if (!cmt_ready && occ_of(t) < CSB_THREAD_MAX && occ_of(0) + occ_of(1) < CSB_ENTRIES)
           fail("commit refused with a free entry");
-        if (!cmt_ready && ref_mask[t][i] != 0) n_commit_waits++;
+        if (cmt_ready && ref_q[t][i].size() == 0 && occ_of(t) >= CSB_THREAD_MAX)
+          fail("commit accepted past the thread cap");
+        if (cmt_ready && ref_q[t][i].size() == 0 && occ_of(0) + occ_of(1) >= CSB_ENTRIES)
+          fail("commit accepted with every entry in use");
+        if (!cmt_ready) n_commit_waits++;
       end
-
-      // occupancy against the reference
-      if (int'(occ[CSB_IDX_W:0]) != ref_count(
-              0
-          ) || int'(occ[2*CSB_IDX_W+1:CSB_IDX_W+1]) != ref_count(
-              1
-          ))
-        fail($sformatf(
-             "occupancy %0d/%0d, expected %0d/%0d",
-             occ[CSB_IDX_W:0],
-             occ[2*CSB_IDX_W+1:CSB_IDX_W+1],
-             ref_count(
-                 0
-             ),
-             ref_count(
-                 1
-             )
-             ));
-      if (thread_busy[0] != (ref_count(0) != 0) || thread_busy[1] != (ref_count(1) != 0))
-        fail("thread_busy differs from the reference");
 
       // array writes of this cycle
       if (stw_valid) begin
@@ -476,21 +597,24 @@ module tb_csb;
         arr_state[s] = stw_state;
       end
       rdata_next = {16{$urandom}};
-      if (bg_req) begin
-        s = slot_index(bg_set, bg_way);
-        if (s < 0) fail("bank access outside the pool");
+      if (bg_rd_req) begin
+        s = slot_index(bg_rd_set, bg_rd_way);
+        if (s < 0) fail("bank read outside the pool");
+        if (lock_valid && s == lock_line) fail("bank read of a locked line");
+        for (int b = 0; b < 8; b++) if (bg_rd_gnt[b]) rdata_next[64*b+:64] = arr_data[s][64*b+:64];
+      end
+      if (bg_wr_req) begin
+        s = slot_index(bg_wr_set, bg_wr_way);
+        if (s < 0) fail("bank write outside the pool");
+        if (lock_valid && s == lock_line) fail("bank write to a locked line");
         for (int b = 0; b < 8; b++) begin
-          if (bg_gnt[b]) begin
-            if (bg_write) begin
-              if (arr_state[s] != ST_M) fail("bank write to a line not in M");
-              arr_data[s][64*b+:64] = bg_wdata[64*b+:64];
-            end else begin
-              rdata_next[64*b+:64] = arr_data[s][64*b+:64];
-            end
+          if (bg_wr_gnt[b]) begin
+            if (arr_state[s] != ST_M) fail("bank write to a line not in M");
+            arr_data[s][64*b+:64] = bg_wr_data[64*b+:64];
           end
         end
       end
-      bg_rdata <= rdata_next;
+      bg_rd_data <= rdata_next;
 
       // commit into the reference
       if (cmt_valid && cmt_ready) begin
@@ -498,28 +622,19 @@ module tb_csb;
         t = int'(cmt_thread);
         i = line_index(cmt_pa[PA_W-1:6]);
         cm = ({56'h0, 8'((1 << (1 << cmt_size)) - 1)}) << cmt_pa[5:0];
-        ref_data[t][i] = (ref_data[t][i] & ~expand(cm)) |
-            (({448'h0, cmt_data} << (8 * cmt_pa[5:0])) & expand(cm));
-        ref_mask[t][i] = ref_mask[t][i] | cm;
+        if (ref_q[t][i].size() == 0) new_line[t] = 1;
+        ref_q[t][i].push_back('{mask: cm, data: ({448'h0, cmt_data} << (8 * cmt_pa[5:0])) & expand(cm)});
         n_commits++;
       end
 
-      // free and notification
-      if (ntf_valid) begin
-        if (ntf_thread_mask != 2'b01 && ntf_thread_mask != 2'b10)
-          fail("notification mask not one thread");
-        t = ntf_thread_mask[0] ? 1 : 0;
-        i = line_index(ntf_line);
-        if (i < 0 || ref_mask[t][i] == 0)
-          fail("notification for a line the thread has not stored to");
-        ref_mem[i] = (ref_mem[i] & ~expand(ref_mask[t][i])) |
-            (ref_data[t][i] & expand(ref_mask[t][i]));
-        if (arr_data[i] !== ref_mem[i])
-          fail($sformatf("line %0d after thread %0d drain differs from the reference", i, t));
-        if (arr_state[i] != ST_M) fail("drained line not in M");
-        ref_mask[t][i] = '0;
-        ntf_log.push_back(t);
-        n_drains++;
+      // occupancy against the reference: one or two entries per line with stores
+      // A freed entry is notified in the next cycle, so this check follows the notification, and
+      // it leaves out a line that this cycle's commit opened.
+      for (int tt = 0; tt < 2; tt++) begin
+        automatic int lines = ref_count(tt) - int'(new_line[tt]);
+        if (occ_of(tt) < lines || occ_of(tt) > 2 * lines || occ_of(tt) > CSB_THREAD_MAX)
+          fail($sformatf("thread %0d occupancy %0d for %0d lines with stores", tt, occ_of(tt), lines));
+        if (thread_busy[tt] != (lines != 0)) fail("thread_busy differs from the reference");
       end
 
       // store-miss handshake
@@ -573,36 +688,71 @@ module tb_csb;
         end
       end
 
-      // random probes, evictions and load misses
+      // probes, victims and atomics decided in this cycle
+      // The stand-ins change only through nonblocking writes, so the design sees this cycle's
+      // values at the clock edge. Local copies carry the new values inside this block.
+      p_active = probe_active;
+      p_line   = probe_line;
+      l_active = lock_active;
+      if (inv_valid) arr_state[evict_line] = ST_I;
+      if (probe_start) begin
+        p_active    = 1;
+        p_line      = probe_try_line;
+        probe_timer = $urandom_range(1, 6);
+      end
+      if (l_active) begin
+        if (lock_timer > 0) lock_timer--;
+        else begin
+          // the AMO's write, seen by every later drain of the line
+          automatic int k = $urandom_range(63);
+          automatic logic [7:0] v = 8'($urandom);
+          arr_data[lock_line][8*k+:8] = v;
+          ref_mem[lock_line][8*k+:8]  = v;
+          l_active = 0;
+          n_locks++;
+        end
+      end else if (lock_start) begin
+        l_active   = 1;
+        lock_timer = $urandom_range(1, 8);
+      end
+      e_try = 0;
+      p_try = 0;
+      l_try = 0;
+      e_line = evict_line;
+      p_try_line = probe_try_line;
+      l_line = lock_line;
+
+      // random probes, evictions, locks and load misses
       if (random_env) begin
-        if (probe_active) begin
+        if (p_active) begin
           if (probe_timer > 0) probe_timer--;
           else begin
-            if (arr_state[probe_line] != ST_I)
-              arr_state[probe_line] = ($urandom_range(1) != 0) ? ST_S : ST_I;
-            probe_active = 0;
+            if (arr_state[p_line] != ST_I)
+              arr_state[p_line] = ($urandom_range(1) != 0) ? ST_S : ST_I;
+            p_active = 0;
           end
         end else if ($urandom_range(99) < 10) begin
           i = $urandom_range(LINES - 1);
-          if (arr_state[i] != ST_I && !line_held(
-                  i
-              ) && !(pin_valid && pin_set == SET_W'(i % POOL_SETS) && pin_way == home_way(
-                  i
-              ))) begin
-            probe_active = 1;
-            probe_line   = i;
-            probe_timer  = $urandom_range(1, 6);
+          if (arr_state[i] != ST_I && !line_held(i) && !(l_active && l_line == i)) begin
+            p_try      = 1;
+            p_try_line = i;
           end
         end
-        if ($urandom_range(99) < 2) begin
+        if ($urandom_range(99) < 3) begin
           i = $urandom_range(LINES - 1);
-          if (arr_state[i] != ST_I && !line_held(
-                  i
-              ) && !(probe_active && probe_line == i) &&
-                  !(pin_valid && pin_set == SET_W'(i % POOL_SETS) && pin_way == home_way(
-                  i
-              )))
-            arr_state[i] = ST_I;
+          if (arr_state[i] != ST_I && !line_held(i) && !(p_active && p_line == i) &&
+              !(p_try && p_try_line == i) && !(l_active && l_line == i)) begin
+            e_try  = 1;
+            e_line = i;
+          end
+        end
+        if (!l_active && $urandom_range(99) < 3) begin
+          i = $urandom_range(LINES - 1);
+          if (arr_state[i] == ST_M && !line_held(i) && !(p_active && p_line == i) &&
+              !(p_try && p_try_line == i) && !(e_try && e_line == i)) begin
+            l_try  = 1;
+            l_line = i;
+          end
         end
         if ($urandom_range(99) < 2) begin
           i = $urandom_range(LINES - 1);
@@ -618,6 +768,16 @@ module tb_csb;
             };
         end
       end
+
+      probe_active   <= p_active;
+      probe_line     <= p_line;
+      probe_try      <= p_try;
+      probe_try_line <= p_try_line;
+      evict_try      <= e_try;
+      evict_line     <= e_line;
+      lock_active    <= l_active;
+      lock_try       <= l_try;
+      lock_line      <= l_line;
 
       // maintenance lookup answer reflects this cycle's writes
       mnt_rsp_valid <= 1'b0;
@@ -680,11 +840,15 @@ module tb_csb;
     repeat (cycles) @(posedge clk);
     for (int t = 0; t < 2; t++) begin
       offer_valid[t] = 0;
-      for (int i = 0; i < LINES; i++) ref_mask[t][i] = '0;
+      for (int i = 0; i < LINES; i++) ref_q[t][i].delete();
     end
     for (int i = 0; i < LINES; i++) ref_mem[i] = arr_data[i];
     for (int s = 0; s < SM_SLOTS; s++) sm_slot[s].valid = 0;
-    probe_active = 0;
+    probe_active <= 0;
+    probe_try    <= 0;
+    evict_try    <= 0;
+    lock_active  <= 0;
+    lock_try     <= 0;
     rst_n_in <= 1'b1;
     wait (rst_n === 1'b1);
   endtask
@@ -745,14 +909,19 @@ module tb_csb;
       arr_state[i] = (i % 4 == 3) ? ST_I : (i % 4 == 2) ? ST_S : (i % 4 == 1) ? ST_E : ST_M;
     end
     for (int t = 0; t < 2; t++) begin
-      for (int i = 0; i < LINES; i++) begin
-        ref_mask[t][i] = '0;
-        ref_data[t][i] = '0;
-      end
+      for (int i = 0; i < LINES; i++) ref_q[t][i].delete();
       for (int w = 0; w < 4; w++) work_lines[t][w] = w * 5 + t;
     end
     for (int s = 0; s < SM_SLOTS; s++) sm_slot[s].valid = 0;
-    probe_active = 0;
+    probe_active   = 0;
+    probe_line     = 0;
+    probe_try      = 0;
+    probe_try_line = 0;
+    evict_try      = 0;
+    evict_line     = 0;
+    lock_active    = 0;
+    lock_try       = 0;
+    lock_line      = 0;
 
     set_offer(0, 0, 8, 3, 64'h0123_4567_89ab_cdef);
     repeat (3) @(posedge clk);
@@ -778,16 +947,41 @@ module tb_csb;
     hold_drain = 0;
     wait_empty(500);
 
-    // COMMIT WAITS ON A DRAINING ENTRY
+    // COMMIT BEHIND A DRAINING ENTRY
+    // The line's first entry waits for its banks in the write stage. Later stores to the line
+    // open a second entry at once, and the second entry's byte 3 is the one left in the line.
     hold_banks = 1;
     offer_and_wait(0, 4, 3, 0, 64'h5a);
-    repeat (6) @(posedge clk);
-    set_offer(0, 4, 5, 0, 64'ha5);
-    repeat (30) @(posedge clk);
-    if (!offer_valid[0]) fail("commit merged into a draining entry");
-    if (n_commit_waits < 10) fail("commit did not wait on the draining entry");
+    repeat (12) @(posedge clk);
+    begin
+      automatic int waits = n_commit_waits;
+      offer_and_wait(0, 4, 3, 0, 64'h77);
+      offer_and_wait(0, 4, 5, 0, 64'ha5);
+      if (n_commit_waits != waits) fail("commit waited on a draining entry");
+    end
+    repeat (2) @(posedge clk);
+    if (occ_of(0) != 2) fail("second entry for the draining line not opened");
+    repeat (20) @(posedge clk);
+    if (occ_of(0) != 2) fail("second entry drained before the first");
     hold_banks = 0;
     wait_empty(500);
+    if (arr_data[4][8*3+:8] !== 8'h77 || arr_data[4][8*5+:8] !== 8'ha5)
+      fail("entries of one line written out of commit order");
+    check_memory();
+
+    // A LINE STORED TO WITHOUT PAUSE STILL DRAINS
+    // Thread 0 stores to line 12 every few cycles, never idle for the hold time. Its entry must
+    // still drain within the hold's lifetime, so the stores reach the array while the stream runs.
+    begin
+      automatic int drains = n_drains;
+      for (int k = 0; k < 60; k++) begin
+        offer_and_wait(0, 12, 8 * (k % 8), 0, 64'(k + 1));
+        @(posedge clk);
+      end
+      if (n_drains - drains < 2) fail("an entry under a steady store stream never drained");
+    end
+    wait_empty(500);
+    check_memory();
 
     // DRAIN FAIRNESS
     hold_drain = 1;
@@ -851,16 +1045,23 @@ module tb_csb;
     if (n_commits < 1000 || n_drains < 300 || n_fills < 10)
       fail($sformatf(
            "too little traffic: %0d commits, %0d drains, %0d fills", n_commits, n_drains, n_fills));
-    if (n_aborts == 0 || n_refusals == 0 || n_rmw_reads == 0 || n_fwd_same_cycle == 0)
+    if (n_aborts == 0 || n_refusals == 0 || n_rmw_reads == 0 || n_fwd_same_cycle == 0 ||
+        n_read_beside_write == 0 || n_victim_drops == 0 || n_second_entries == 0 || n_locks == 0)
       fail($sformatf(
-           "scenario not reached: %0d probe aborts, %0d refusals, %0d RMW reads, %0d same-cycle forwards",
+           "scenario not reached: %0d dropped results, %0d refusals, %0d RMW reads, %0d same-cycle forwards, %0d reads beside writes, %0d victim drops, %0d second entries, %0d locks",
            n_aborts,
            n_refusals,
            n_rmw_reads,
-           n_fwd_same_cycle
+           n_fwd_same_cycle,
+           n_read_beside_write,
+           n_victim_drops,
+           n_second_entries,
+           n_locks
            ));
+    $display("tb_csb: %0d reads beside writes, %0d victim drops, %0d second entries, %0d locks",
+             n_read_beside_write, n_victim_drops, n_second_entries, n_locks);
     $display(
-        "tb_csb: %0d probe aborts, %0d store-miss refusals, %0d RMW reads, %0d same-cycle forwards",
+        "tb_csb: %0d dropped results, %0d store-miss refusals, %0d RMW reads, %0d same-cycle forwards",
         n_aborts, n_refusals, n_rmw_reads, n_fwd_same_cycle);
     $display(
         "tb_csb: %0d commits, %0d drains, %0d store-miss fills (%0d upgrades, %0d GetM), %0d forwarded bytes",
