@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through it and reported the faults they could show. A second
-reading of the plan and the requirements added rows 14 to 18. Each row gives the
+reading of the plan and the requirements added rows 14 to 18. Rows 19 to 22 come from
+the review of the pipelined drain, which changed the architecture of the committed
+store buffer. Each row gives the
 failing case, its severity, the fix or the reason for none, and the test or run that
 covers it. A test marked "planned" does not exist yet.
 
@@ -156,3 +158,36 @@ covers it. A test marked "planned" does not exist yet.
        buffer, which is searched like an MSHR, and the MSHR frees at once. GrantAck is
        identified by the line address.
      - ``refill_bw``, ``tb_mshr``
+   * - 19
+     - A thread stores to one line at least once every four cycles for ever, with no
+       FENCE. The line's entry is always the thread's newest and the thread is never
+       quiet for four cycles, so the entry never drains and its stores never become
+       visible to the other thread or to other harts.
+     - Medium (liveness)
+     - The newest entry's hold also ends when every byte is written or after 16 cycles
+       as the newest entry.
+     - ``tb_csb`` (steady store stream)
+   * - 20
+     - A filled store miss is dropped in D1 because its own MSHR holds the line, and
+       that MSHR waits for the entry's write before its GrantAck, so neither moves.
+     - Low (deadlock in the plan text)
+     - A filled entry skips the MSHR check in D1 and keeps the same-line check against
+       D2 to D5 and the miss stage.
+     - ``tb_csb``, ``store_miss_getm``, ``store_miss_upgrade``
+   * - 21
+     - A store commits into an open entry in the cycle the drain closes it. If the mask
+       were taken at that point while the data took the store, its word would be
+       written without a read or not at all.
+     - Low (plan text)
+     - The store merges into the closing entry. The entry closes when D2 takes its way,
+       D2 adds a same-cycle store's bytes to the mask it reads, and D4 reads the data
+       from the entry registers two cycles later.
+     - ``tb_csb`` (exactly-once and mask assertions, cover ``c_merge_at_close``)
+   * - 22
+     - Both threads keep entries for one hot line, and D1 drops each thread's entry
+       while the other's is in D2 to D5, possibly many times in a row.
+     - Low (progress)
+     - None needed for correctness. Every drop follows a write of the other thread's
+       entry to the line, and the dropped entry is retried on its next turn. No bound
+       is stated.
+     - ``tb_csb``, ``corr_two_thread``

@@ -48,9 +48,9 @@ mshr_floor_store lw_mshr      a store miss below the floor is never refused BMC,
 lsq_forward      lw_lsq       forwarding hit and partial match the youngest BMC, 10        pass   66 s
                               older overlapping store
 lsq_value        lw_lsq       forwarded bytes are that store's bytes        BMC, 9         pass   74 s
-csb_once         lw_csb       a committed byte is written exactly once and  BMC, 15        pass   63 s
+csb_once         lw_csb       a committed byte is written exactly once and  BMC, 15        pass   91 s
                               held until then
-csb_value        lw_csb       the held and written byte is the last         BMC, 8         pass   77 s
+csb_value        lw_csb       the held and written byte is the last         BMC, 8         pass   107 s
                               committed value
 pipe_latency     lw_load_pipe response exactly 4 cycles after issue unless  k-induction, 8 proven 1 s
                               flushed
@@ -113,16 +113,20 @@ while their LQ entry is valid.
 CSB
 ---
 
-The ghost follows one byte address and thread chosen by free inputs. A commit that covers
-it makes the byte pending with the committed value. A write of that byte through the
-background bank port (the drain engine's line, thread and mask select it, and its bank is
-granted in the write state) must find it pending, and clears it. While the byte is
-pending, a valid CSB line of that thread and line must hold it in its mask. Under
-``csb_value`` the held byte and the written data must both equal the pending value.
+The ghost follows one byte address and thread chosen by free inputs. A line and thread
+may have two entries, so the ghost counts the writes owed for the byte. A commit that
+covers it owes one more write unless it merges into an entry that already holds the
+byte. A write of that byte through the drain's write client (the write stage's line,
+thread and entry mask select it, and its bank is granted) must find a write owed, and
+pays it. The number owed must always equal the number of valid entries of that thread
+and line that hold the byte in their mask and have not yet written its word. Under
+``csb_value`` the written data must equal the byte held by the written entry, the open
+entry's byte must equal the last committed value, and so must the closed entry's byte
+when no open entry holds it.
 
 The maintenance lookup answers in the cycle after its grant, and ``sm_fill`` goes only to
 an index whose store miss was accepted. Lookup results, bank grants, read data, probe
-pins and ``line_chk_busy`` are free. A commit never crosses a line. Writes into the array
+pins, victim choices, atomic locks and ``line_chk_busy`` are free. A commit never crosses a line. Writes into the array
 happen only through the background port, so store-target writes (after ``sm_fill``) are
 counted the same way. The release path belongs to the write-back buffer and is not part
 of this proof.
@@ -176,8 +180,8 @@ Not covered
 -----------
 
 * Bounded proofs say nothing beyond their depth. At depth 12 ``mshr_target`` just reaches
-  a full miss with its GrantAck, and at depth 8 ``csb_value`` reaches a drain of a line
-  that is not the thread's newest.
+  a full miss with its GrantAck, and at depth 8 ``csb_value`` just reaches the write stage
+  of a line that is not the thread's newest.
 * Liveness is not proven. An MSHR target, a CSB byte or an L2 grant may wait forever
   under the free environment.
 * The MSHR floor proofs hold the floor constant. A floor changed at run time is not

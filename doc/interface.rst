@@ -278,6 +278,30 @@ block. A FENCE, LR, SC or AMO commit is accepted only when the thread has no com
 store left in the block. Load slot 1 is accepted only together with slot 0 when both
 belong to one thread.
 
+Store rate
+~~~~~~~~~~
+
+Committed stores leave the SQ for the block's store buffer at up to one per cycle.
+These rates hold in a steady window, for stores of one thread to lines held in M, alone
+and beside two loads per cycle on bank-disjoint hits:
+
+================================================ ========================================
+Stores                                           Sustained rate
+================================================ ========================================
+8-byte stores, cycling over 4 lines              one store per cycle
+8-byte stores, cycling over 12 lines             one store per cycle
+Narrower stores whose 8-byte word is not filled  one store every two cycles
+by other stores of the thread before it is
+written
+================================================ ========================================
+
+A narrow store of the last kind is written by a read of its word, a merge and a write
+of the whole word, because the data macros have no byte write. Two entries whose words
+share a bank and a half of the ways take two accesses of one macro each, which sets the
+lower rate. Narrow stores that fill whole words before they are written, such as a
+unit-stride stream, count as 8-byte stores. Stores to lines not held in M wait for
+their fill, and their rate is set by the L2.
+
 Flush
 ~~~~~
 
@@ -496,6 +520,8 @@ Where requests meet
   sees the store's bytes.
 * The two threads' committed stores to one line are written in some order. The order
   is free.
+* Committed stores of one thread to one line are written in commit order, also when a
+  store commits while an earlier store to the line is being written.
 * A probe and a committed store to one line: the store is either written before the
   probe reads the line (and goes with the probe's data), or after the line comes back
   in M. It is never lost.

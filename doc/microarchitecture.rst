@@ -127,7 +127,7 @@ while thread t holds any CSB entry. ``st_drained[t]`` from the LSQ is high when 
 t has no committed store in the SQ and ``thread_busy[t]`` is low.
 
 ``fwd_*_s2`` on the CSB is the pipe's S2 address broadcast. The CSB registers for S3
-the load-aligned bytes of the load's own thread entry for that line, and their mask.
+the load-aligned bytes of the load's own thread entries for that line, and their mask.
 
 Arrays
 ------
@@ -155,7 +155,8 @@ Each bank is two one-port 256x64 macros (ways 0 to 3 and ways 4 to 7) behind
   load that crosses an 8-byte boundary), way and set. ``bank_gnt_s2`` is high when
   every requested macro was granted. The words come back on ``bank_data_s3`` (bank
   ``b`` in bits ``64b +: 64``).
-* Background clients 0 refill, 1 drain, 2 write-back read-out, 3 probe read-out:
+* Background clients 0 refill, 1 drain write, 2 write-back read-out, 3 probe read-out,
+  4 kept for the atomics unit, 5 drain read:
   ``bg_req`` with a bank mask, way, set, write flag and data. ``bg_gnt`` has a bit per
   bank granted this cycle, and a client asks again for the rest. Read data for granted
   banks arrives on ``bg_rdata`` in the next cycle. Writes are whole 8-byte words.
@@ -228,15 +229,17 @@ stage, which drops its entry back to the pool (see below).
 Stage Name     Work
 ===== ======== ==============================================================================
 D0    pick     Choose a ready entry: a filled store miss first, else round-robin per thread,
-               alternating threads when both have one. Lock and close the entry, register its
-               index, thread and line for D1.
+               alternating threads when both have one. Lock the entry, register its index,
+               thread and line for D1.
 D1    lookup   Ask maintenance client 1 (``mnt_*``) for the line. Drop the entry if an MSHR
                holds the line (``line_chk_*``), if the probe engine pins its set, or if the
                same line, of either thread, is in D2 to D5 or the miss stage. Without a grant
-               the entry waits in D1. A filled store miss skips the lookup.
-D2    result   The lookup result arrives. M or E: take the way. S: go to the miss stage as an
-               Upgrade. I: go to the miss stage as GetM. A filled store miss takes its fill
-               way. Drop the entry if the probe pin, a victim choice of this cycle
+               the entry waits in D1. A filled store miss skips the lookup and the MSHR
+               check, because its own MSHR holds the line until the write is done, but it
+               keeps the same-line check.
+D2    result   The lookup result arrives. M or E: take the way and close the entry. S: go to
+               the miss stage as an Upgrade. I: go to the miss stage as GetM. A filled store
+               miss takes its fill way. Drop the entry if the probe pin, a victim choice of this cycle
                (``inv_*``) or an atomic lock names the way, or if D3 cannot take it.
 D3    read     Pinned. Write M over E through ``stw[1]``. Read every partly written word of
                the entry through background client 5 until all are granted.
@@ -255,18 +258,26 @@ Entries
 ~~~~~~~
 
 An entry belongs to one thread and one line. A committed store merges into the
-thread's open entry for the line. D0 closes the entry for good. A store to a line whose
-only entry is closed opens a second entry, which records the closed one as its
-predecessor and is not ready until the predecessor frees. So a line and thread have at
-most one closed and one open entry, the open one is the younger, and the two write in
-commit order. A commit is refused only when a new entry is needed and there is no free
-entry or the thread is at its cap.
+thread's open entry for the line. D2 closes the entry when it takes the way, and a
+closed entry is always written and freed. An entry that is dropped, or that waits for
+a store miss, stays open and keeps taking stores, so a missing line costs one acquire.
+A store committed in the cycle that D2 closes the entry still merges into it, because
+the commit sees the registered state. D2 adds that store's bytes to the mask it reads,
+and D4 reads the data from the entry registers two cycles later, so the store is
+written with the others. A store to a line whose only entry is closed opens a second
+entry, which records the closed one as its predecessor and is not ready until the
+predecessor frees. So a line and thread have at most one closed and one open entry,
+the open one is the younger, and the two write in commit order. A commit is refused
+only when a new entry is needed and there is no free entry or the thread is at its
+cap.
 
 Forwarding takes the bytes of both entries of the load's line and thread, with the open
 entry's bytes over the closed entry's bytes, and a commit of the same cycle over both.
 
 The newest entry of a thread is not ready until the thread has committed no store for
-four cycles, so a stream to one line coalesces.
+four cycles, so a stream to one line coalesces. The hold ends anyway when every byte of
+the entry is written or when the entry has been the newest for 16 cycles, so a line that
+the thread keeps storing to is written at least every 16 cycles plus the drain time.
 
 Pins
 ~~~~
@@ -328,6 +339,11 @@ D0 keeps a round-robin pointer per thread and alternates threads when both have 
 ready entry. An entry that D1 or D2 drops goes back to the pool, and the pointer has
 already moved past it, so a dropped entry cannot hold the other entries of its thread.
 
+When both threads keep entries for one line, D1 may drop one thread's entry several
+times in a row while the other thread's entry is in D2 to D5. Each such drop is
+followed by the other entry's write, so the line makes progress, and the dropped entry
+is retried on its thread's next turn. No bound on the number of retries is given.
+
 Reset
 ~~~~~
 
@@ -341,7 +357,7 @@ Victim choice and write-back
 
 ``lw_evict`` keeps the tree PLRU bits of each set. It picks, from the live state read
 through ``vic_set``, a way inside the thread's way mask that is not reserved and not
-pinned (``pin_*``, client 0 drain, client 1 probe), preferring invalid ways, then the
+pinned (the drain's ``pin_*`` and the probe engine's pin), preferring invalid ways, then the
 PLRU order. The chosen way leaves the array at once through ``inv_*``. A dirty (M)
 victim takes a write-back buffer entry, whose data is read out through background
 client 2. A thread is guaranteed ``min(MSHR_FLOOR, 4)`` entries and may hold at most
@@ -358,7 +374,7 @@ probe answers and GrantAck. A two-beat message is never interleaved with another
 
 The probe engine takes one probe at a time. It looks the line up on maintenance
 client 0 and checks the write-back buffer through ``prb_chk_line``. A line in the
-array is pinned through ``pin_*`` and waits while the drain has the same way pinned.
+array is pinned through its own pin and waits while any drain pin holds the same way.
 A line in M is read out through background client 3 and answered with ProbeAckData.
 The state is written through ``stw[0]`` (toS gives S, toN gives I), and both LQs are
 notified (source 1). A line in the write-back buffer waits for its read-out, then

@@ -126,6 +126,9 @@ store_throughput             two hits and one 8-byte store per step, stores stre
                              and 1.0
 store_throughput_interleaved the same with stores cycling over four lines held in M, so each
                              commit meets a line whose buffer entry may be draining
+store_throughput_narrow      the same with 4-byte stores that leave half of each word
+                             unwritten, so every write needs a read first, fails below 0.5
+                             stores per cycle
 miss_refill                  GetS with the critical beat in ``acq_addr[5]``, late data, a hit
                              afterwards, two same-cycle misses to one line make one acquire
 hit_under_fill               a load of the arrived beat answers data before the last beat
