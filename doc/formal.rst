@@ -158,8 +158,8 @@ mshr_answer_kept     mshr_target  a late answer does not retire its target    ki
 mshr_floor_unclamped mshr_floor   the floor is not clamped to ``MSHRS/2``     killed, 5 s
 sq_oldest_store      lsq_forward  the oldest overlapping store wins           killed, 13 s
 sq_shift_reversed    lsq_value    forwarded bytes shifted the wrong way       killed, 10 s
-csb_mask_dropped     csb_once     a new CSB line records no byte mask         killed, 2 s
-csb_merge_ored       csb_value    a merge ORs the new bytes into the old ones killed, 7 s
+csb_mask_dropped     csb_once     a new CSB line records no byte mask         killed, 5 s
+csb_merge_ored       csb_value    a merge ORs the new bytes into the old ones killed, 19 s
 pipe_flush_ignored   pipe_latency S4 answers a load flushed in S4             killed, 1 s
 ==================== ============ =========================================== ============
 

@@ -285,20 +285,19 @@ Committed stores leave the SQ for the block's store buffer at up to one per cycl
 These rates hold in a steady window, for stores of one thread to lines held in M, alone
 and beside two loads per cycle on bank-disjoint hits:
 
-================================================ ========================================
-Stores                                           Sustained rate
-================================================ ========================================
-8-byte stores, cycling over 4 lines              one store per cycle
-8-byte stores, cycling over 12 lines             one store per cycle
-Narrower stores whose 8-byte word is not filled  one store every two cycles
-by other stores of the thread before it is
-written
-================================================ ========================================
+============================================ ===========================
+Stores                                       Sustained rate
+============================================ ===========================
+8-byte stores, cycling over 4 lines          one store per cycle
+8-byte stores, cycling over 12 lines         one store per cycle
+Narrower stores that need a read (see below) one store every two cycles
+============================================ ===========================
 
-A narrow store of the last kind is written by a read of its word, a merge and a write
-of the whole word, because the data macros have no byte write. Two entries whose words
-share a bank and a half of the ways take two accesses of one macro each, which sets the
-lower rate. Narrow stores that fill whole words before they are written, such as a
+A store narrower than 8 bytes needs a read when its 8-byte word is not filled by other
+stores of its thread before it is written. The word is then read, merged and written
+whole, because the data macros have no byte write. Two entries whose words share a
+bank and a half of the ways take two accesses of one macro each, which sets the lower
+rate. Narrow stores that fill whole words before they are written, such as a
 unit-stride stream, count as 8-byte stores. Stores to lines not held in M wait for
 their fill, and their rate is set by the L2.
 
