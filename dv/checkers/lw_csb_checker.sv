@@ -4,7 +4,10 @@ module lw_csb_checker #(
     parameter CSB_IDX_W      = 4,
     parameter SET_W          = 6,
     parameter LINE_W         = 38,
-    parameter PINS           = 4
+    parameter PINS           = 4,
+    parameter HOLD_W         = 3,
+    parameter OPEN_HOLD      = 4,
+    parameter STATE_W        = 256
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -22,6 +25,7 @@ module lw_csb_checker #(
     input logic [          CSB_ENTRIES-1:0] free_vec,
     input logic                             cmt_valid,
     input logic                             cmt_ready,
+    input logic                             cmt_thread,
     input logic                             cmt_hit_any,
     input logic [            CSB_IDX_W-1:0] cmt_idx,
     input logic [                     63:0] cmt_line_mask,
@@ -65,7 +69,9 @@ module lw_csb_checker #(
     input logic                             sm_fill_valid,
     input logic [            CSB_IDX_W-1:0] sm_fill_idx,
     input logic                             ntf_valid,
-    input logic [                      1:0] ntf_thread_mask
+    input logic [                      1:0] ntf_thread_mask,
+    input logic [            2*HOLD_W-1:0] open_age_q,
+    input logic [              STATE_W-1:0] control_state
 );
 
   function automatic logic [LINE_W-1:0] line_of(int i);
@@ -154,6 +160,45 @@ module lw_csb_checker #(
 
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !cmt_ready);
+
+  // RESET
+  // Reset clears every control bit of the entries and the drain stages, also in mid-drain.
+  // The first edge is skipped, because with a random start the reset may not have had an edge
+  // to act on yet.
+  logic in_reset_q;
+
+  always_ff @(posedge clk) in_reset_q <= !rst_n;
+
+  a_reset_clears_control :
+  assert property (@(posedge clk) !rst_n && in_reset_q |-> control_state == '0);
+
+  // NEWEST-ENTRY HOLD
+  // The hold counter of a thread is the number of cycles since its last commit, up to the
+  // hold time.
+  for (genvar t = 0; t < 2; t++) begin : g_hold
+    logic [HOLD_W-1:0] age;
+    logic [HOLD_W-1:0] age_q;
+    logic              commit_q;
+    logic              up_q;
+
+    assign age = open_age_q[t*HOLD_W+:HOLD_W];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        up_q     <= 1'b0;
+        age_q    <= '0;
+        commit_q <= 1'b0;
+      end else begin
+        up_q     <= 1'b1;
+        age_q    <= age;
+        commit_q <= cmt_valid && cmt_ready && (cmt_thread == t);
+      end
+    end
+
+    a_hold_counts_idle_cycles :
+    assert property (@(posedge clk) disable iff (!rst_n) up_q |->
+        age == (commit_q ? HOLD_W'(0) : (age_q == HOLD_W'(OPEN_HOLD)) ? HOLD_W'(OPEN_HOLD) : age_q + HOLD_W'(1)));
+  end
 
   a_no_merge_into_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -330,7 +375,9 @@ bind lw_csb lw_csb_checker #(
     .CSB_IDX_W     (CSB_IDX_W),
     .SET_W         (SET_W),
     .LINE_W        (LINE_W),
-    .PINS          (PINS)
+    .PINS          (PINS),
+    .HOLD_W        (HOLD_W),
+    .OPEN_HOLD     (OPEN_HOLD)
 ) u_lw_csb_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -348,6 +395,7 @@ bind lw_csb lw_csb_checker #(
     .free_vec       (free_vec),
     .cmt_valid      (cmt_valid),
     .cmt_ready      (cmt_ready),
+    .cmt_thread     (cmt_thread),
     .cmt_hit_any    (cmt_hit_any),
     .cmt_idx        (cmt_idx),
     .cmt_line_mask  (cmt_line_mask),
@@ -393,5 +441,11 @@ bind lw_csb lw_csb_checker #(
     .sm_fill_valid  (sm_fill_valid),
     .sm_fill_idx    (sm_fill_idx),
     .ntf_valid      (ntf_valid),
-    .ntf_thread_mask(ntf_thread_mask)
+    .ntf_thread_mask(ntf_thread_mask),
+    .open_age_q     (open_age_q),
+    .control_state  (256'({ent_valid_q, ent_lock_q, ent_closed_q, ent_wait_q, ent_miss_q, ent_filled_q,
+                           open_valid_q, open_age_q, open_life_q, u_drain.d1_valid_q, u_drain.d2_valid_q,
+                           u_drain.d3_valid_q, u_drain.d3_first_q, u_drain.d3_pend_q, u_drain.d3_wait_q,
+                           u_drain.d4_valid_q, u_drain.d4_wait_q, u_drain.d5_valid_q, u_drain.d5_pend_q,
+                           u_drain.ms_valid_q, u_drain.ntf_valid, u_drain.sm_done_valid, fwd_mask_s3}))
 );
