@@ -182,7 +182,8 @@ covers it. A test marked "planned" does not exist yet.
      - The store merges into the closing entry. The entry closes when D2 takes its way,
        D2 adds a same-cycle store's bytes to the mask it reads, and D4 reads the data
        from the entry registers two cycles later.
-     - ``tb_csb`` (exactly-once and mask assertions, cover ``c_merge_at_close``)
+     - ``tb_csb`` (exactly-once and mask assertions, and the run must see a store merge
+       in the closing cycle)
    * - 22
      - Both threads keep entries for one hot line, and D1 drops each thread's entry
        while the other's is in D2 to D5, possibly many times in a row.

@@ -395,6 +395,7 @@ module tb_csb;
   int              n_victim_drops;
   int              n_second_entries;
   int              n_locks;
+  int              n_merge_at_close;
 
   task automatic fail(string msg);
     $display(
@@ -569,6 +570,7 @@ module tb_csb;
           inv_way == mnt_rsp_way && inv_set == dut.u_drain.d2_line_q[SET_W-1:0])
         n_victim_drops++;
       if (cmt_valid && cmt_ready && dut.cmt_after && !dut.cmt_hit_any) n_second_entries++;
+      if (cmt_valid && cmt_ready && dut.cmt_hit_any && dut.close_vec[dut.cmt_idx]) n_merge_at_close++;
       for (int p = 0; p < 2; p++)
       if (fwd_valid_s2[p] && cmt_valid && cmt_ready && fwd_thread_s2[p] == cmt_thread &&
             fwd_pa_s2[p*PA_W+6+:LINE_W] == cmt_pa[PA_W-1:6])
@@ -1046,9 +1048,10 @@ module tb_csb;
       fail($sformatf(
            "too little traffic: %0d commits, %0d drains, %0d fills", n_commits, n_drains, n_fills));
     if (n_aborts == 0 || n_refusals == 0 || n_rmw_reads == 0 || n_fwd_same_cycle == 0 ||
-        n_read_beside_write == 0 || n_victim_drops == 0 || n_second_entries == 0 || n_locks == 0)
+        n_read_beside_write == 0 || n_victim_drops == 0 || n_second_entries == 0 || n_locks == 0 ||
+        n_merge_at_close == 0)
       fail($sformatf(
-           "scenario not reached: %0d dropped results, %0d refusals, %0d RMW reads, %0d same-cycle forwards, %0d reads beside writes, %0d victim drops, %0d second entries, %0d locks",
+           "scenario not reached: %0d dropped results, %0d refusals, %0d RMW reads, %0d same-cycle forwards, %0d reads beside writes, %0d victim drops, %0d second entries, %0d locks, %0d merges at close",
            n_aborts,
            n_refusals,
            n_rmw_reads,
@@ -1056,10 +1059,11 @@ module tb_csb;
            n_read_beside_write,
            n_victim_drops,
            n_second_entries,
-           n_locks
+           n_locks,
+           n_merge_at_close
            ));
-    $display("tb_csb: %0d reads beside writes, %0d victim drops, %0d second entries, %0d locks",
-             n_read_beside_write, n_victim_drops, n_second_entries, n_locks);
+    $display("tb_csb: %0d reads beside writes, %0d victim drops, %0d second entries, %0d locks, %0d merges at close",
+             n_read_beside_write, n_victim_drops, n_second_entries, n_locks, n_merge_at_close);
     $display(
         "tb_csb: %0d dropped results, %0d store-miss refusals, %0d RMW reads, %0d same-cycle forwards",
         n_aborts, n_refusals, n_rmw_reads, n_fwd_same_cycle);
