@@ -181,6 +181,9 @@ store_throughput_interleaved the same with stores cycling over four lines held i
 store_throughput_sv39        ``store_throughput`` with thread 0 in Sv39 on pages mapped one to
                              one, so stores translate through the micro-TLB, fails without a
                              cycle of ``iss_ld_ready[1]`` low for a refill
+store_throughput_narrow      ``store_throughput_interleaved`` with 4-byte stores that leave half of each word
+                             unwritten, so every write needs a read first, fails below 0.5
+                             stores per cycle
 miss_refill                  GetS with the critical beat in ``acq_addr[5]``, late data, a hit
                              afterwards, two same-cycle misses to one line make one acquire
 hit_under_fill               a load of the arrived beat answers data before the last beat
@@ -667,7 +670,7 @@ block may produce them:
   build of the testbench, which drew the node order from the simulator's own generator,
   saw it twice in 150 iterations, so it is reachable but rare.
 
-The planted bug ``m031`` (``dv/mutants/table.tsv``) drops the ordering notification of
+The planted bug ``m035`` (``dv/mutants/table.tsv``) drops the ordering notification of
 probes. ``litmus_corr`` kills it: CoRR in the cross placement reads r0=1 r1=0 in iteration
 1 of its fixed seed. The catch is rare. In 40 cross iterations per seed, seed 44 failed
 twice and seeds 7 and 9 never, and the pair placement and CoRR with fences never failed.

@@ -46,6 +46,7 @@ rtl/coh/lw_coh_probe.v
 
 // COMMITTED STORE BUFFER
 rtl/csb/lw_csb.v
+rtl/csb/lw_csb_drain.v
 
 // ATOMICS
 rtl/amo/lw_amo.v

@@ -180,7 +180,8 @@ module lw_top #(
     output wire                    status_error
 );
 
-  /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
+  // Only the client numbers and the pin count of the shared encodings are used here.
+  /* verilator lint_off UNUSEDPARAM */
   `include "lw_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -287,18 +288,18 @@ module lw_top #(
   wire [8:0]                       stw_way;
   wire [5:0]                       stw_state;
 
-  // BACKGROUND BANK TRAFFIC (refill, drain, write-back, probe, atomic)
-  wire [4:0]                       bg_req;
-  wire [4:0]                       bg_write;
-  wire [4:0]                       bg_thread;
-  wire [39:0]                      bg_mask;
-  wire [5*SET_W-1:0]               bg_set;
-  wire [14:0]                      bg_way;
-  wire [2559:0]                    bg_wdata;
-  wire [39:0]                      arr_bg_gnt;
-  // The refill client only writes, so its read lane is left unread.
+  // BACKGROUND BANK TRAFFIC (refill, drain write, write-back, probe, atomics, drain read)
+  wire [LW_BG_CLIENTS-1:0]         bg_req;
+  wire [LW_BG_CLIENTS-1:0]         bg_write;
+  wire [LW_BG_CLIENTS-1:0]         bg_thread;
+  wire [8*LW_BG_CLIENTS-1:0]       bg_mask;
+  wire [LW_BG_CLIENTS*SET_W-1:0]   bg_set;
+  wire [3*LW_BG_CLIENTS-1:0]       bg_way;
+  wire [512*LW_BG_CLIENTS-1:0]     bg_wdata;
+  wire [8*LW_BG_CLIENTS-1:0]       arr_bg_gnt;
+  // The refill and drain write clients only write, so their read lanes are left unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2559:0]                    arr_bg_rdata;
+  wire [512*LW_BG_CLIENTS-1:0]     arr_bg_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // INSTALL
@@ -329,10 +330,18 @@ module lw_top #(
   wire [WBB_ENTRIES-1:0]           evict_wbb_valid;
   wire [WBB_ENTRIES*LINE_W-1:0]    evict_wbb_line;
 
-  // PINS (drain, probe)
-  wire [1:0]                       pin_valid;
-  wire [2*SET_W-1:0]               pin_set;
-  wire [5:0]                       pin_way;
+  // PINS
+  wire [LW_DRAIN_PINS-1:0]         pin_valid;
+  wire [LW_DRAIN_PINS*SET_W-1:0]   pin_set;
+  wire [LW_DRAIN_PINS*3-1:0]       pin_way;
+  wire                             probe_pin_valid;
+  wire [SET_W-1:0]                 probe_pin_set;
+  wire [2:0]                       probe_pin_way;
+
+  // DRAIN CLIENTS
+  assign bg_write[LW_BG_DRAIN]                   = 1'b1;
+  assign bg_write[LW_BG_DRAIN_READ]              = 1'b0;
+  assign bg_wdata[512*LW_BG_DRAIN_READ+:512]     = {512{1'b0}};
 
   // STORE MISSES
   wire                             csb_sm_req_valid;
@@ -788,9 +797,10 @@ module lw_top #(
 
   // TAGS, STATE AND DATA BANKS
   lw_array #(
-      .SETS (SETS),
-      .SET_W(SET_W),
-      .TAG_W(TAG_W)
+      .SETS      (SETS),
+      .SET_W     (SET_W),
+      .TAG_W     (TAG_W),
+      .BG_CLIENTS(LW_BG_CLIENTS)
   ) u_array (
       .clk              (clk),
       .rst_n            (rst_sync_n),
@@ -954,7 +964,8 @@ module lw_top #(
       .SETS          (SETS),
       .SET_W         (SET_W),
       .TAG_W         (TAG_W),
-      .LINE_W        (LINE_W)
+      .LINE_W        (LINE_W),
+      .PINS          (LW_DRAIN_PINS + 1)
   ) u_evict (
       .clk               (clk),
       .rst_n             (rst_sync_n),
@@ -972,9 +983,9 @@ module lw_top #(
       .rsv_valid         (mshr_rsv_valid),
       .rsv_set           (mshr_rsv_set),
       .rsv_way           (mshr_rsv_way),
-      .pin_valid         (pin_valid),
-      .pin_set           (pin_set),
-      .pin_way           (pin_way),
+      .pin_valid         ({probe_pin_valid, pin_valid}),
+      .pin_set           ({probe_pin_set, pin_set}),
+      .pin_way           ({probe_pin_way, pin_way}),
       .lock_valid        (amo_keep_valid),
       .lock_set          (amo_keep_set),
       .lock_way          (amo_keep_way),
@@ -1026,7 +1037,8 @@ module lw_top #(
       .TAG_W    (TAG_W),
       .LINE_W   (LINE_W),
       .SRC_W    (SRC_W),
-      .WBB_IDX_W(WBB_IDX_W)
+      .WBB_IDX_W(WBB_IDX_W),
+      .DRAIN_PINS(LW_DRAIN_PINS)
   ) u_coh (
       .clk              (clk),
       .rst_n            (rst_sync_n),
@@ -1107,12 +1119,12 @@ module lw_top #(
       .bg_wdata         (bg_wdata[1536+:512]),
       .bg_gnt           (arr_bg_gnt[24+:8]),
       .bg_rdata         (arr_bg_rdata[1536+:512]),
-      .pin_valid        (pin_valid[1]),
-      .pin_set          (pin_set[SET_W+:SET_W]),
-      .pin_way          (pin_way[3+:3]),
-      .drain_pin_valid  (pin_valid[0]),
-      .drain_pin_set    (pin_set[0+:SET_W]),
-      .drain_pin_way    (pin_way[0+:3]),
+      .pin_valid        (probe_pin_valid),
+      .pin_set          (probe_pin_set),
+      .pin_way          (probe_pin_way),
+      .drain_pin_valid  (pin_valid),
+      .drain_pin_set    (pin_set),
+      .drain_pin_way    (pin_way),
       .lock_valid       (amo_lock_valid),
       .lock_set         (amo_lock_set),
       .lock_way         (amo_lock_way),
@@ -1134,7 +1146,8 @@ module lw_top #(
       .PA_W          (PA_W),
       .SET_W         (SET_W),
       .TAG_W         (TAG_W),
-      .LINE_W        (LINE_W)
+      .LINE_W        (LINE_W),
+      .PINS          (LW_DRAIN_PINS)
   ) u_csb (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -1163,21 +1176,29 @@ module lw_top #(
       .stw_set        (stw_set[SET_W+:SET_W]),
       .stw_way        (stw_way[3+:3]),
       .stw_state      (stw_state[2+:2]),
-      .bg_req         (bg_req[1]),
-      .bg_write       (bg_write[1]),
-      .bg_thread      (bg_thread[1]),
-      .bg_mask        (bg_mask[8+:8]),
-      .bg_set         (bg_set[SET_W+:SET_W]),
-      .bg_way         (bg_way[3+:3]),
-      .bg_wdata       (bg_wdata[512+:512]),
-      .bg_gnt         (arr_bg_gnt[8+:8]),
-      .bg_rdata       (arr_bg_rdata[512+:512]),
-      .pin_valid      (pin_valid[0]),
-      .pin_set        (pin_set[0+:SET_W]),
-      .pin_way        (pin_way[0+:3]),
-      .probe_pin_valid(pin_valid[1]),
-      .probe_pin_set  (pin_set[SET_W+:SET_W]),
-      .probe_pin_way  (pin_way[3+:3]),
+      .bg_wr_req      (bg_req[LW_BG_DRAIN]),
+      .bg_wr_thread   (bg_thread[LW_BG_DRAIN]),
+      .bg_wr_mask     (bg_mask[8*LW_BG_DRAIN+:8]),
+      .bg_wr_set      (bg_set[LW_BG_DRAIN*SET_W+:SET_W]),
+      .bg_wr_way      (bg_way[3*LW_BG_DRAIN+:3]),
+      .bg_wr_data     (bg_wdata[512*LW_BG_DRAIN+:512]),
+      .bg_wr_gnt      (arr_bg_gnt[8*LW_BG_DRAIN+:8]),
+      .bg_rd_req      (bg_req[LW_BG_DRAIN_READ]),
+      .bg_rd_thread   (bg_thread[LW_BG_DRAIN_READ]),
+      .bg_rd_mask     (bg_mask[8*LW_BG_DRAIN_READ+:8]),
+      .bg_rd_set      (bg_set[LW_BG_DRAIN_READ*SET_W+:SET_W]),
+      .bg_rd_way      (bg_way[3*LW_BG_DRAIN_READ+:3]),
+      .bg_rd_gnt      (arr_bg_gnt[8*LW_BG_DRAIN_READ+:8]),
+      .bg_rd_data     (arr_bg_rdata[512*LW_BG_DRAIN_READ+:512]),
+      .pin_valid      (pin_valid),
+      .pin_set        (pin_set),
+      .pin_way        (pin_way),
+      .probe_pin_valid(probe_pin_valid),
+      .probe_pin_set  (probe_pin_set),
+      .probe_pin_way  (probe_pin_way),
+      .inv_valid      (evict_inv_valid),
+      .inv_set        (evict_inv_set),
+      .inv_way        (evict_inv_way),
       .lock_valid     (amo_lock_valid),
       .lock_set       (amo_lock_set),
       .lock_way       (amo_lock_way),

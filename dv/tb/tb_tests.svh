@@ -90,13 +90,16 @@ endtask
 // words, filling one line after another, or cycle over four lines held in M, so that
 // every commit meets a line whose buffer entry may be draining. The Sv39 run maps the
 // pages one to one, so the stores translate through the store micro-TLB.
-task automatic t_store_throughput(bit interleaved, bit sv39 = 0);
+// A narrow store leaves part of its word unwritten, so the drain reads the word before it
+// writes it back, and the interface specification promises half the full-word rate.
+task automatic t_store_throughput(bit interleaved, bit sv39 = 0, bit narrow = 0);
   longint unsigned lines[$];
   longint unsigned slines[$];
   string name;
   int first, last, lo, hi, loads, stores, walks, pipe1_held;
   bit counting;
-  name = interleaved ? "store_throughput_interleaved" : sv39 ? "store_throughput_sv39" : "store_throughput";
+  name = narrow ? "store_throughput_narrow" : interleaved ? "store_throughput_interleaved" :
+         sv39 ? "store_throughput_sv39" : "store_throughput";
   if (sv39) begin
     model.satp_mode[0] = LW_SATP_SV39;
     model.priv[0] = LW_PRIV_S;
@@ -141,7 +144,7 @@ task automatic t_store_throughput(bit interleaved, bit sv39 = 0);
       op.pipe_pref = p;
     end
     sa = interleaved ? slines[i % 4] + longint'(i / 4 % 8) * 8 : slines[i / 8] + longint'(i % 8) * 8;
-    void'(st(0, sa, 3, 64'h5A00_0000 + longint'(i)));
+    void'(st(0, sa, narrow ? 2 : 3, 64'h5A00_0000 + longint'(i)));
   end
   wait_core_idle("loads and stores");
   first = core.data_log_cycle[0];
@@ -152,8 +155,9 @@ task automatic t_store_throughput(bit interleaved, bit sv39 = 0);
   stores = 0;
   foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] >= lo && core.data_log_cycle[i] <= hi) loads++;
   foreach (core.store_log_cycle[i]) if (core.store_log_cycle[i] >= lo && core.store_log_cycle[i] <= hi) stores++;
-  $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d steady cycles (target 2.0 and 1.0)",
-           name, real'(loads) / real'(hi - lo + 1), real'(stores) / real'(hi - lo + 1), hi - lo + 1);
+  $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d steady cycles (target 2.0 and %s)",
+           name, real'(loads) / real'(hi - lo + 1), real'(stores) / real'(hi - lo + 1), hi - lo + 1,
+           narrow ? "0.5" : "1.0");
   counting = 0;
   if (sv39) begin
     // The micro-TLB starts empty, so the first store to each page refills it through pipe 1.
@@ -168,9 +172,8 @@ task automatic t_store_throughput(bit interleaved, bit sv39 = 0);
   core.burst = 0;
   core.oldest_first = 0;
   core.backoff_max = 3;
-  if (loads < 2 * (hi - lo + 1) || stores < (hi - lo + 1))
-    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below two loads and one store per cycle",
-           name, loads, stores, hi - lo + 1);
+  if (loads < 2 * (hi - lo + 1) || (narrow ? 2 * stores < (hi - lo + 1) : stores < (hi - lo + 1)))
+    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below the target", name, loads, stores, hi - lo + 1);
 endtask
 
 task automatic t_miss_refill();
@@ -1567,6 +1570,7 @@ task automatic run_test(string name);
     "store_throughput":            t_store_throughput(0);
     "store_throughput_interleaved": t_store_throughput(1);
     "store_throughput_sv39":       t_store_throughput(0, 1);
+    "store_throughput_narrow":     t_store_throughput(1, 0, 1);
     "two_loads_per_cycle":         t_two_loads_per_cycle();
     "miss_refill":                 t_miss_refill();
     "hit_under_fill":              t_hit_under_fill();

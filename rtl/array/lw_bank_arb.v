@@ -17,7 +17,7 @@ module lw_bank_arb #(
   localparam AGE_W = 4;
   localparam AGE_MAX = 4'd8;
 
-  reg     [AGE_W-1:0] age_q      [0:LW_BG_CLIENTS-1];
+  reg     [AGE_W-1:0] age_q      [0:CLIENTS-1];
   reg     [      2:0] ptr_q      [              0:1];
   reg                 pref_q;
 
@@ -47,7 +47,7 @@ module lw_bank_arb #(
   // Background waits for macros a load holds this cycle until it has aged.
   always @(*) begin
     cont[1:0] = req[1:0];
-    for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin
+    for (c = 0; c < CLIENTS; c = c + 1) begin
       cont[2+c] = req[2+c] & (~load_claim | (age_q[c] >= AGE_MAX));
     end
   end
@@ -92,7 +92,7 @@ module lw_bank_arb #(
       pref_q   <= 1'b0;
       ptr_q[0] <= 3'd0;
       ptr_q[1] <= 3'd0;
-      for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin
+      for (c = 0; c < CLIENTS; c = c + 1) begin
         age_q[c] <= {AGE_W{1'b0}};
       end
     end else begin
@@ -102,7 +102,7 @@ module lw_bank_arb #(
       if (found && !revoke && !prio) begin
         ptr_q[sel_thread] <= (winner == REQS - 1) ? 3'd0 : winner + 3'd1;
       end
-      for (c = 0; c < LW_BG_CLIENTS; c = c + 1) begin
+      for (c = 0; c < CLIENTS; c = c + 1) begin
         if (req[2+c] && !gnt[2+c]) begin
           age_q[c] <= (age_q[c] >= AGE_MAX) ? AGE_MAX : age_q[c] + 4'd1;
         end else begin

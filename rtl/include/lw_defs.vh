@@ -179,7 +179,11 @@ localparam LW_BG_DRAIN     = 1;
 localparam LW_BG_WBB       = 2;
 localparam LW_BG_PROBE     = 3;
 localparam LW_BG_ATOMIC    = 4;  // granted ahead of every other requester
-localparam LW_BG_CLIENTS   = 5;
+localparam LW_BG_DRAIN_READ = 5;
+localparam LW_BG_CLIENTS   = 6;
+
+// DRAIN PINS (read, merge, write and Upgrade stages)
+localparam LW_DRAIN_PINS   = 4;
 
 // MAINTENANCE PORT CLIENTS
 localparam LW_MNT_PROBE    = 0;
@@ -193,9 +197,6 @@ localparam LW_NTF_PROBE    = 1;
 localparam LW_NTF_DRAIN    = 2;
 localparam LW_NTF_ATOMIC   = 3;
 localparam LW_NTF_SOURCES  = 4;
-
-// DRAIN PINS SEEN BY THE ATOMICS UNIT
-localparam LW_DRAIN_PINS   = 1;
 
 // ATOMICS
 localparam LW_AMO_HOLD     = 64;   // cycles an LR holds its line against probes
