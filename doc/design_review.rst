@@ -1,13 +1,15 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They
-worked concrete cases through it and reported the faults they could show. A second
-reading of the plan and the requirements added rows 14 to 18. Rows 19 to 22 come from
-the review of the pipelined drain, which changed the architecture of the committed
-store buffer. Each row gives the
-failing case, its severity, the fix or the reason for none, and the test or run that
-covers it. A test marked "planned" does not exist yet.
+The plan was reviewed before design work by reviewers who had no part in it. They worked
+concrete cases through it and reported the faults they could show. A second reading of
+the plan and the requirements added rows 14 to 18, and rows 23 and 24 were found after
+the first landing. Rows 19 to 22 come from the review of the pipelined drain, which
+changed the architecture of the committed store buffer. That review was given the
+requirements and the drain's written plan. Its findings arrived after the first RTL of
+the drain had been written, and the plan and the RTL were both changed for them. Each
+row gives the failing case, its severity, the fix or the reason for none, and the test
+or run that covers it. A test marked "planned" does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -196,3 +198,23 @@ covers it. A test marked "planned" does not exist yet.
        entry to the line, and the dropped entry is retried on its next turn. No bound
        is stated.
      - ``tb_csb``, ``corr_two_thread``
+   * - 23
+     - Found in code review after the first landing. The core commits a flagged older
+       load and a younger store of one thread in one cycle. The load is refused and the
+       thread flushes from it, but the store slot was accepted, so a store from the
+       squashed path reaches memory.
+     - High (data corruption)
+     - A commit slot is accepted only if every older slot of its thread in that cycle
+       qualifies, as at dispatch, with the order taken from the queue positions recorded
+       at dispatch.
+     - ``commit_order``, ``random_c1``, ``tb_lsq``
+   * - 24
+     - Found in the first landing's measurements. Stores cycle over four lines held in
+       M. A commit to a draining entry waited, and the drain took one line at a time, so
+       the block took 0.197 stores per cycle against one.
+     - Medium (target)
+     - The drain is pipelined with one pick a cycle, and a commit to a draining line
+       opens a second entry that drains after the first (rows 19 to 22).
+     - ``store_throughput_interleaved``, ``store_throughput_4lines``,
+       ``store_throughput_12lines``, ``store_throughput_12lines_loads``,
+       ``store_throughput_narrow``

@@ -1,6 +1,6 @@
 // Grant of one data macro among the two load pipes and the background clients.
 module lw_bank_arb #(
-    parameter REQS = 7
+    parameter REQS = 8
 ) (
     input  wire            clk,
     input  wire            rst_n,
@@ -14,6 +14,8 @@ module lw_bank_arb #(
   `include "lw_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam CLIENTS = REQS - 2;
+  localparam integer LAST = REQS - 1;
   localparam AGE_W = 4;
   localparam AGE_MAX = 4'd8;
 
@@ -21,7 +23,9 @@ module lw_bank_arb #(
   reg     [      2:0] ptr_q      [              0:1];
   reg                 pref_q;
 
+  // A build without the atomics client (a unit bench with fewer clients) has no priority.
   localparam PRIO = 2 + LW_BG_ATOMIC;
+  localparam [REQS-1:0] PRIO_GNT = (PRIO < REQS) ? ({{(REQS - 1) {1'b0}}, 1'b1} << PRIO) : {REQS{1'b0}};
 
   wire                load_claim;
   wire                prio;
@@ -42,7 +46,7 @@ module lw_bank_arb #(
   // The atomics client takes the macro whenever it asks, and the others leave their turn
   // state as it was.
   assign load_claim = req[0] | req[1];
-  assign prio       = req[PRIO];
+  assign prio       = |(req & PRIO_GNT);
 
   // Background waits for macros a load holds this cycle until it has aged.
   always @(*) begin
@@ -80,7 +84,7 @@ module lw_bank_arb #(
     end
     gnt = {REQS{1'b0}};
     if (prio) begin
-      gnt[PRIO] = 1'b1;
+      gnt = PRIO_GNT;
     end else if (found) begin
       gnt[winner] = 1'b1;
     end
@@ -100,7 +104,7 @@ module lw_bank_arb #(
         pref_q <= ~sel_thread;
       end
       if (found && !revoke && !prio) begin
-        ptr_q[sel_thread] <= (winner == REQS - 1) ? 3'd0 : winner + 3'd1;
+        ptr_q[sel_thread] <= (winner == LAST[2:0]) ? 3'd0 : winner + 3'd1;
       end
       for (c = 0; c < CLIENTS; c = c + 1) begin
         if (req[2+c] && !gnt[2+c]) begin
