@@ -7,7 +7,7 @@ BUILD    := build
 JOBS     ?= $(shell nproc)
 SEED     ?= 1
 SIM      ?= verilator
-COVERAGE ?= 0
+COVERAGE ?= $(if $(filter verilator,$(SIM)),1,0)
 TESTS    ?=
 
 # SHIPPED BUILDS
@@ -42,10 +42,11 @@ $(LINT_SLANG): lint-slang-%:
 
 # SIMULATION
 # Tests start from random register values. The seed is fixed so a failure repeats.
-ifeq ($(COVERAGE),1)
-COVER_BUILD := --coverage
-COVER_RUN   := +verilator+coverage+file+{run}/coverage.dat
-endif
+# Line, branch and user coverage are on by default in Verilator, so make test builds once.
+# Toggle coverage is left out because it slows every run for nothing the gate reads.
+COVER_ON    = $(filter 1,$(COVERAGE))
+COVER_BUILD = $(if $(COVER_ON),--coverage-line --coverage-user)
+COVER_RUN   = $(if $(COVER_ON),+verilator+coverage+file+{run}/coverage.dat)
 
 # The C++ is built without optimization. A unit testbench then builds about three times
 # faster and still runs in seconds.
@@ -60,8 +61,15 @@ include dv/formal/formal.mk
 
 export SIM_BUILD SIM_RUN JOBS
 
+TEST_DIR     = $(BUILD)/test/$(SIM)
+TEST_RESULTS = $(if $(RESULTS),$(RESULTS),$(TEST_DIR)/results.tsv)
+
+# The coverage check runs even when a test failed, so both verdicts are printed.
 test:
-	python3 scripts/run_tests.py --build $(BUILD)/test/$(SIM) $(if $(TESTS),--only $(TESTS)) $(if $(RESULTS),--results $(RESULTS))
+	status=0; python3 scripts/run_tests.py --build $(TEST_DIR) $(if $(TESTS),--only $(TESTS)) \
+	  --results $(TEST_RESULTS) || status=$$?; \
+	$(if $(COVER_ON),python3 scripts/coverage.py --results $(TEST_RESULTS) --merged $(TEST_DIR)/coverage.dat \
+	  $(if $(TESTS),--subset) || status=1;) exit $$status
 
 # SPIKE TRACES
 # Outside CI. The programs are compiled and run on Spike, their traces in the same folder
@@ -96,6 +104,8 @@ $(BUILD)/model/%.run: dv/model/%.m FORCE
 	@touch $@
 
 # MUTANTS
+# Planted bugs are judged by test verdicts only, so their builds skip coverage.
+mutants: COVERAGE = 0
 mutants:
 	FOUR_STATE_SIM=$(FOUR_STATE_SIM) python3 scripts/mutants.py run $(MUTANTS)
 
