@@ -121,13 +121,16 @@ def code_coverage(merged):
     return lines, branches
 
 
-def apply_exclusions(lines, branches):
+def apply_exclusions(lines, branches, strict):
+    # A subset run may not reach the file an exclusion names, so only a full run insists.
     excluded_lines = excluded_branches = 0
     for number, (name, line, kind, reason) in read_table(EXCLUSIONS, 4, EXCLUSIONS):
         where = f"{EXCLUSIONS}:{number}"
         if not line.isdigit() or not reason.strip():
             raise Error(f"{where}: expected file, line, kind and reason")
         line = int(line)
+        if not strict and name not in lines and name not in branches:
+            continue
         if kind == "line":
             if line not in lines.get(name, {}):
                 raise Error(f"{where}: {name}:{line} has no line point")
@@ -262,7 +265,7 @@ def main():
     if skipped:
         print(f"not merged, run did not pass: {' '.join(sorted(skipped))}")
     lines, branches = code_coverage(merged)
-    excluded_lines, excluded_branches = apply_exclusions(lines, branches)
+    excluded_lines, excluded_branches = apply_exclusions(lines, branches, not options.subset)
     print(f"excluded: {excluded_lines} lines, {excluded_branches} branches ({EXCLUSIONS})")
     failures = report_code(lines, branches, options.uncovered)
     if options.subset:

@@ -1629,6 +1629,7 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_store_test(name, found);
+      if (!found) run_cover_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

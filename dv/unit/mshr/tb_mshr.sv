@@ -235,6 +235,7 @@ module tb_mshr;
   bit                 dflush_thread;
   logic   [ROB_W-1:0] dflush_rob;
   bit                 bad_grant;
+  int                 bad_source = MSHRS - 1;
 
   // MEMORY IMAGE
   function automatic logic [7:0] mem_byte(longint unsigned addr);
@@ -1067,7 +1068,7 @@ module tb_mshr;
     if (bad_grant) begin
       gnt_valid <= 1'b1;
       gnt_op <= GNT_DATA;
-      gnt_source <= SRC_W'(MSHRS - 1);
+      gnt_source <= SRC_W'(bad_source);
       bad_grant = 1'b0;
     end
 
@@ -1438,6 +1439,20 @@ module tb_mshr;
     if (cov_cap == 0 || cov_fair == 0 || cov_floor_only == 0)
       fail("floor, cap or fair-share case not reached");
 
+    // a floor above both clamps, with the L2 stalled
+    reset_knobs();
+    mshr_floor = 4'd15;
+    l2_hold = 1'b1;
+    hot_pct = 0;
+    alloc_pct = 100;
+    load_pct = 100;
+    wait_cycles(60);
+    l2_hold = 1'b0;
+    wait_cycles(100);
+    load_pct = 0;
+    drain("floor clamp");
+    mshr_floor = (MSHRS >= 16) ? 4'd4 : 4'd1;
+
     // random traffic, the last two runs starve GrantAck so grant beats back up
     for (int run = 0; run < 6; run++) begin
       reset_knobs();
@@ -1489,6 +1504,20 @@ module tb_mshr;
     if (!err_seen) fail("err did not pulse for a grant with no acquire");
     expect_err = 1'b0;
     wait_cycles(2);
+
+    // A beat of another source between the two beats of a GrantData must raise err. The
+    // entry is left waiting for a beat that is never accepted, so this case comes last.
+    l2_lat = 20;
+    l2_beat_gap = 6;
+    l = 64'h3400_0000 >> 6;
+    push_load(0, 0, l << 6, 3, 1'b0);
+    while (!(holder.exists(l) && holder[l].phase == 2)) wait_cycles(1);
+    expect_err = 1'b1;
+    err_seen   = 1'b0;
+    bad_source = (holder[l].src + 1) % MSHRS;
+    bad_grant  = 1'b1;
+    wait_cycles(3);
+    if (!err_seen) fail("err did not pulse for a beat of another source inside a GrantData");
 
     $display(
         "tb_mshr: cases same-cycle %0d last-beat %0d install-cycle %0d hit-under-fill %0d not-arrived %0d window %0d",
