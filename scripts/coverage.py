@@ -57,7 +57,11 @@ def fields(key, origin):
 
 def read_results(path):
     runs = {}
-    for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+    try:
+        text = pathlib.Path(path).read_text()
+    except OSError as error:
+        raise Error(f"cannot read the results file: {error}")
+    for number, line in enumerate(text.splitlines(), 1):
         words = line.split("\t")
         if len(words) != 3:
             raise Error(f"{path}:{number}: cannot parse: {line!r}")
@@ -203,6 +207,12 @@ def user_points(coverage, origin):
     return points
 
 
+def matches(hier, name):
+    # Verilator spells a generate index g[0] as g__BRA__0__KET__. Either spelling matches.
+    plain = hier.replace("__BRA__", "[").replace("__KET__", "]")
+    return any(full == name or full.endswith("." + name) for full in {hier, plain})
+
+
 def report_points(coverage, merged, subset):
     failures = []
     cache = {}
@@ -223,9 +233,11 @@ def report_points(coverage, merged, subset):
             continue
         if test not in cache:
             cache[test] = user_points(source, test)
-        counts = [count for hier, count in cache[test].items() if hier == name or hier.endswith("." + name)]
+        counts = [count for hier, count in cache[test].items() if matches(hier, name)]
         if not counts:
-            raise Error(f"{where}: {name} matches no cover point of {test}")
+            print(f"ERROR {test} {name}: matches no cover point")
+            failures.append(f"{where}: {name} matches no cover point of {test}")
+            continue
         total = sum(counts)
         print(f"{'PASS' if total else 'FAIL'} {test} {name} {total}")
         if not total:
