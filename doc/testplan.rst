@@ -297,6 +297,9 @@ atomic_counters              atomics and SC failures per thread read as the mode
 random_a1, random_a2         random traffic as in s1 and s3 with 8% and 12% atomics on the
                              thread's own lines and on its half of shared lines, half or more
                              as LR/SC pairs, misaligned atomics at a low rate, probes
+amo_refill_drain             48 AMOs to missing lines, each holding its GetM while a store of
+                             the other thread to another word of the line commits, the grant
+                             released 0 to 11 cycles after the commit, one GetM per line
 ============================ ===================================================================
 
 Spike replay
@@ -679,6 +682,107 @@ No other shape was run against it. Before the first issue of a litmus access was
 at random, 60 iterations per placement of CoRR, and of MP and IRIW with fences, did not
 catch it.
 
+Coverage
+--------
+
+``make test`` measures line and branch coverage of the RTL and checks the functional cover
+points. The targets are:
+
+* 90% of lines and 90% of branches over the whole RTL,
+* 85% of lines and 85% of branches in every RTL file,
+* a count above zero for every cover point listed in ``dv/coverage/points.txt``.
+
+Only the files under ``rtl/`` count. The testbench, the checkers and the SRAM macro model do
+not.
+
+Every bench that ``make test`` runs (the top-level tests, the unit benches and the litmus
+runs) is built once, by Verilator with ``--coverage-line --coverage-user``, and every run
+writes its own ``coverage.dat``. Toggle coverage is not collected. ``scripts/coverage.py``
+then merges the runs that passed into ``build/test/verilator/coverage.dat``, sums each point
+over benches and instances, prints one row per file and fails when a figure is below its
+target. It also fails on a coverage file it cannot read, a line it cannot parse and a passing
+run without a coverage file. The figures are counted as follows:
+
+* A line is a source line inside a procedural block, hit when every Verilator line point that
+  spans it was hit. Continuous assignments carry no line points, so a file built only from
+  them shows n/a.
+* A branch is one arm of an ``if`` or of a conditional operator, as Verilator reports it. Case
+  items are counted as lines.
+* A cover point line names a test, or ``*`` for the merged coverage, and the end of a
+  hierarchical name. Every covergroup bin and cover property whose name equals it or ends
+  with it after a dot is summed. A name that matches nothing, a test without a passing run
+  and a count of 0 fail. A generate index may be written ``g[0]`` or as Verilator spells it,
+  ``g__BRA__0__KET__``.
+
+``make test TESTS=...`` prints the table for the runs it made but judges neither the targets
+nor the ``*`` points. ``make test SIM=poppy`` and ``make mutants`` build without coverage.
+
+Points that cannot be reached at the default parameters are listed in
+``dv/coverage/exclusions.txt``, one per line with the file, line, arm and reason. The list
+holds no lines and 7 branches. Each is the idle arm of a wait that cannot occur: a tag
+lookup answered in the next cycle (two), a bank grant to the atomics unit, which the
+arbiters never refuse (two), a tag port grant to the probe engine, which has first claim, a
+store miss allowed with no free MSHR, and the atomics unit's relock after its own fill,
+which neither the drain nor a probe can meet because the L2 may not probe between grant
+and GrantAck. A full run fails when an excluded point was hit or no longer exists, so the
+list has to follow the RTL.
+
+Before any test was added for coverage, ``make test`` reached every line and 901 of 910
+branches. The seven branches above were excluded and two were closed in the MSHR unit
+benches: a floor above half of the MSHRs, which only the 4-MSHR build clamps, and a
+GrantData beat of another source between the two beats of a grant, which must raise
+``err``. ``amo_refill_drain`` was written for the relock wait and passes, but it does not
+reach the wait. It is kept as a check of an AMO refill beside the other thread's waiting
+store.
+
+Measured by ``make test``, after exclusions:
+
+========================= ================== ================
+File under ``rtl/``       Lines              Branches
+========================= ================== ================
+``amo/lw_amo.v``          43/43 (100.0%)     60/60 (100.0%)
+``amo/lw_amo_alu.v``      14/14 (100.0%)     24/24 (100.0%)
+``amo/lw_amo_port.v``     n/a                22/22 (100.0%)
+``amo/lw_amo_resv.v``     12/12 (100.0%)     16/16 (100.0%)
+``array/lw_array.v``      13/13 (100.0%)     10/10 (100.0%)
+``array/lw_array_tags.v`` 32/32 (100.0%)     36/36 (100.0%)
+``array/lw_bank_arb.v``   18/18 (100.0%)     20/20 (100.0%)
+``coh/lw_coh.v``          48/48 (100.0%)     38/38 (100.0%)
+``coh/lw_coh_probe.v``    35/35 (100.0%)     36/36 (100.0%)
+``common/lw_rst_sync.v``  1/1 (100.0%)       2/2 (100.0%)
+``common/lw_sram_1p.v``   n/a                n/a
+``csb/lw_csb.v``          69/69 (100.0%)     42/42 (100.0%)
+``csb/lw_csb_drain.v``    35/35 (100.0%)     58/58 (100.0%)
+``csr/lw_csr.v``          38/38 (100.0%)     38/38 (100.0%)
+``dtlb/lw_dtlb.v``        50/50 (100.0%)     20/20 (100.0%)
+``dtlb/lw_dtlb_micro.v``  44/44 (100.0%)     22/22 (100.0%)
+``dtlb/lw_dtlb_port.v``   23/23 (100.0%)     10/10 (100.0%)
+``dtlb/lw_dtlb_walk.v``   31/31 (100.0%)     26/26 (100.0%)
+``evict/lw_evict.v``      16/16 (100.0%)     30/30 (100.0%)
+``evict/lw_evict_wbb.v``  44/44 (100.0%)     48/48 (100.0%)
+``lsq/lw_lq.v``           85/85 (100.0%)     40/40 (100.0%)
+``lsq/lw_lq_search.v``    66/66 (100.0%)     22/22 (100.0%)
+``lsq/lw_lsq.v``          n/a                n/a
+``lsq/lw_lsq_ctrl.v``     7/7 (100.0%)       6/6 (100.0%)
+``lsq/lw_sq.v``           62/62 (100.0%)     46/46 (100.0%)
+``lsq/lw_sq_fwd.v``       27/27 (100.0%)     14/14 (100.0%)
+``lsq/lw_st_pipe.v``      39/39 (100.0%)     10/10 (100.0%)
+``lw_top.v``              n/a                n/a
+``mshr/lw_fill_buffer.v`` 97/97 (100.0%)     66/66 (100.0%)
+``mshr/lw_mshr.v``        9/9 (100.0%)       6/6 (100.0%)
+``mshr/lw_mshr_alloc.v``  125/125 (100.0%)   53/53 (100.0%)
+``mshr/lw_mshr_entry.v``  49/49 (100.0%)     56/56 (100.0%)
+``pipe/lw_load_pipe.v``   88/88 (100.0%)     26/26 (100.0%)
+whole RTL                 1220/1220 (100.0%) 903/903 (100.0%)
+========================= ================== ================
+
+Coverage costs about a fifth more CPU time. Back to back with ``JOBS=3`` on the shared 8-core
+machine, ``make test`` took 842 s of CPU time and 9 min 40 s with coverage, and 701 s and
+8 min 55 s with ``COVERAGE=0``. The machine carried other jobs (load average above 30), so
+the wall times are long. Single runs of ``random_s2``, ``spike_workset`` and
+``same_set_double_miss`` took 7% to 12% more CPU time with coverage. The remainder goes to
+the larger builds, which were not timed apart.
+
 Not covered yet
 ---------------
 
@@ -715,8 +819,11 @@ Not covered yet
   apart at the ports from a probe that takes the same dirty line from the cache, because
   both answer ProbeAckData. It is checked only for its consequences (no ReleaseData
   afterwards and the final image).
-* The testbench has been run in Verilator and in the simulator, without coverage
-  collection in either.
+* Coverage is collected only in the Verilator runs of ``make test``. The simulator runs
+  collect none.
+* Line coverage counts source lines of procedural blocks and branch coverage the arms of
+  ``if`` and of conditional operators. No expression or toggle coverage is collected, so a
+  full table does not mean that every term of a condition has been seen both ways.
 * The reference model does not yet apply the commit slot ordering rule of the interface
   specification, and no directed test commits a flagged load together with a younger
   store of its thread. Random tests pair load and store commits of one thread only in
