@@ -708,8 +708,8 @@ run without a coverage file. The figures are counted as follows:
   them shows n/a.
 * A branch is one arm of an ``if`` or of a conditional operator, as Verilator reports it. Case
   items are counted as lines.
-* A cover point line names a test, or ``*`` for the merged coverage, and the end of a
-  hierarchical name. Every covergroup bin and cover property whose name equals it or ends
+* A cover point line names a test (``tb_mshr`` for a unit bench), or ``*`` for the merged
+  coverage, and the end of a hierarchical name. Every covergroup bin and cover property whose name equals it or ends
   with it after a dot is summed. A name that matches nothing, a test without a passing run
   and a count of 0 fail. A generate index may be written ``g[0]`` or as Verilator spells it,
   ``g__BRA__0__KET__``.
