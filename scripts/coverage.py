@@ -71,9 +71,11 @@ def read_results(path):
 
 def read_table(path, columns, origin):
     rows = []
-    if not path.is_file():
-        return rows
-    for number, line in enumerate(path.read_text().splitlines(), 1):
+    try:
+        text = path.read_text()
+    except OSError as error:
+        raise Error(f"cannot read {origin}: {error}")
+    for number, line in enumerate(text.splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         words = line.split(None, columns - 1)
@@ -213,7 +215,7 @@ def matches(hier, name):
     return any(full == name or full.endswith("." + name) for full in {hier, plain})
 
 
-def report_points(coverage, merged, subset):
+def report_points(coverage, merged, failed, subset):
     failures = []
     cache = {}
     for number, (test, name) in read_table(POINTS, 2, POINTS):
@@ -225,11 +227,14 @@ def report_points(coverage, merged, subset):
             source = merged
         elif test in coverage:
             source = coverage[test]
+        elif test in failed:
+            failures.append(f"{where}: {test} did not pass, {name} not checked")
+            continue
         elif subset:
             print(f"SKIP {test} {name}: test not run")
             continue
         else:
-            failures.append(f"{where}: {test} has no passing run with coverage")
+            failures.append(f"{where}: {test} is not a simulation run of make test")
             continue
         if test not in cache:
             cache[test] = user_points(source, test)
@@ -283,7 +288,7 @@ def main():
     if options.subset:
         failures = []
         print("SKIP line and branch targets: a subset of the tests ran")
-    failures += report_points(coverage, merged, options.subset)
+    failures += report_points(coverage, merged, skipped, options.subset)
 
     for failure in failures:
         print(f"FAIL coverage: {failure}")
