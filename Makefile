@@ -43,7 +43,7 @@ $(LINT_SLANG): lint-slang-%:
 # SIMULATION
 # Tests start from random register values. The seed is fixed so a failure repeats.
 # Line, branch and user coverage are on by default in Verilator, so make test builds once.
-# Toggle coverage is left out because it slows every run for nothing the gate reads.
+# Toggle coverage is left out, since the check does not read it.
 COVER_ON    = $(filter 1,$(COVERAGE))
 COVER_BUILD = $(if $(COVER_ON),--coverage-line --coverage-user)
 COVER_RUN   = $(if $(COVER_ON),+verilator+coverage+file+{run}/coverage.dat)

@@ -1,7 +1,6 @@
 // ATOMIC REFILL AGAINST THE OTHER THREAD'S DRAIN
 // The AMO owns the GetM of a missing line while a committed store of the other thread to the
-// same line waits on it. The grant is released 0 to 11 cycles after the store commits, so the
-// drain's retried lookup and the AMO's fill meet at different offsets.
+// same line waits behind it. The grant is released 0 to 11 cycles after the store commits.
 task automatic t_amo_refill_drain();
   for (int it = 0; it < 48; it++) begin
     longint unsigned x, line;
