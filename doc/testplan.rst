@@ -712,7 +712,8 @@ run without a coverage file. The figures are counted as follows:
   coverage, and the end of a hierarchical name. Every covergroup bin and cover property whose name equals it or ends
   with it after a dot is summed. A name that matches nothing, a test without a passing run
   and a count of 0 fail. A generate index may be written ``g[0]`` or as Verilator spells it,
-  ``g__BRA__0__KET__``.
+  ``g__BRA__0__KET__``, and a covergroup declared in a class by its own name or with the
+  ``__vlAnonCG_`` prefix that Verilator gives it.
 
 ``make test TESTS=...`` prints the table for the runs it made but judges neither the targets
 nor the ``*`` points. ``make test SIM=poppy`` and ``make mutants`` build without coverage.

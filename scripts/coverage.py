@@ -210,8 +210,10 @@ def user_points(coverage, origin):
 
 
 def matches(hier, name):
-    # Verilator spells a generate index g[0] as g__BRA__0__KET__. Either spelling matches.
+    # Verilator spells a generate index g[0] as g__BRA__0__KET__ and names a covergroup
+    # declared in a class __vlAnonCG_<name>. Either spelling matches.
     plain = hier.replace("__BRA__", "[").replace("__KET__", "]")
+    plain = re.sub(r"(^|\.)__vlAnonCG_", r"\1", plain)
     return any(full == name or full.endswith("." + name) for full in {hier, plain})
 
 
