@@ -98,6 +98,80 @@ module lw_amo_checker #(
   a_sm_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) sm_done_valid |-> sm_open_q);
 
+  // COVER POINTS
+  // These points look across units, so they read the top's instances by name.
+  logic [1:0] cov_hold_timeout;
+  logic       cov_amo_meets_drain;
+  logic       cov_victim_store;
+  logic       cov_victim_spares_store;
+  logic [1:0] evicted_by_other;
+  logic       evict_thread_q;
+  logic       cov_sc_after_evict;
+
+  function automatic logic partial_word(logic [3:0] idx, logic [2:0] bank);
+    logic [7:0] lanes;
+    lanes = u_csb.ent_mask_q[idx*64+bank*8+:8];
+    return lanes != 8'd0 && lanes != 8'hFF;
+  endfunction
+
+  function automatic logic drain_on_word(logic valid, logic thread, logic [LINE_W-1:0] line, logic [3:0] idx);
+    return valid && thread != u_amo.am_thread_q && line == u_amo.cur_line &&
+           partial_word(idx, u_amo.cur_bank);
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < 2; t++)
+      cov_hold_timeout[t] = u_amo.u_resv.hold_valid_q[t] && u_amo.u_resv.resv_valid_q[t] &&
+                            u_amo.u_resv.hold_cnt_q[t] == '0;
+
+    cov_amo_meets_drain = u_amo.am_state_q != 4'd0 && u_amo.cur_op == 3'd4 &&
+        (drain_on_word(u_csb.u_drain.d3_valid_q, u_csb.u_drain.d3_thread_q, u_csb.u_drain.d3_line_q,
+                       4'(u_csb.u_drain.d3_idx_q)) ||
+         drain_on_word(u_csb.u_drain.d4_valid_q, u_csb.u_drain.d4_thread_q, u_csb.u_drain.d4_line_q,
+                       4'(u_csb.u_drain.d4_idx_q)) ||
+         drain_on_word(u_csb.u_drain.d5_valid_q, u_csb.u_drain.d5_thread_q, u_csb.u_drain.d5_line_q,
+                       4'(u_csb.u_drain.d5_idx_q)));
+
+    cov_victim_store = 1'b0;
+    cov_victim_spares_store = 1'b0;
+    for (int e = 0; e < $bits(u_csb.ent_valid_q); e++) begin
+      if (u_evict.vic_gnt && u_evict.evict_line_valid && u_csb.ent_valid_q[e] &&
+          u_csb.ent_line_q[e*LINE_W+:LINE_W] == u_evict.evict_line)
+        cov_victim_store = 1'b1;
+      for (int w = 0; w < 8; w++)
+        if (u_evict.vic_gnt && u_evict.evict_thread_mask[w] && w != u_evict.evict_way &&
+            u_evict.arr_state_row[2*w+:2] != 2'd0 && u_csb.ent_valid_q[e] &&
+            u_csb.ent_line_q[e*LINE_W+:LINE_W] ==
+            {u_evict.arr_tag_row[w*(LINE_W-SET_W)+:LINE_W-SET_W], u_evict.vic_req_set})
+          cov_victim_spares_store = 1'b1;
+    end
+  end
+
+  // Reservations lost to an eviction for a refill of the other thread
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evicted_by_other <= 2'b00;
+      evict_thread_q   <= 1'b0;
+    end else begin
+      evict_thread_q <= u_evict.vic_req_thread;
+      for (int t = 0; t < 2; t++) begin
+        if (u_evict.evict_ntf_q && evict_thread_q != t[0] && u_amo.u_resv.resv_valid_q[t] &&
+            u_amo.u_resv.resv_line_q[t] == u_evict.evict_ntf_line_q)
+          evicted_by_other[t] <= 1'b1;
+        else if (u_amo.lr_set && u_amo.am_thread_q == t[0]) evicted_by_other[t] <= 1'b0;
+      end
+    end
+  end
+  assign cov_sc_after_evict = u_amo.start && u_amo.pend_op_q[u_amo.start_thread] == 3'd3 &&
+                              u_amo.start_sc_fail && evicted_by_other[u_amo.start_thread];
+
+  lr_hold_timeout : cover property (@(posedge clk) disable iff (!rst_n) |cov_hold_timeout);
+  amo_meets_partial_drain : cover property (@(posedge clk) disable iff (!rst_n) cov_amo_meets_drain);
+  victim_with_pending_store : cover property (@(posedge clk) disable iff (!rst_n) cov_victim_store);
+  victim_spares_pending_store :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_victim_spares_store);
+  sc_fails_after_evict : cover property (@(posedge clk) disable iff (!rst_n) cov_sc_after_evict);
+
 endmodule
 
 bind lw_top lw_amo_checker #(

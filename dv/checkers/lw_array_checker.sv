@@ -100,6 +100,54 @@ module lw_array_checker #(
     else $error("background client %0d waited too long for bank %0d", i / 8, i % 8);
   end
 
+  // COVER POINTS
+  // Two clients contend when both ask for one macro in the same cycle. Requesters are pipe 0,
+  // pipe 1, then the background clients in their encoding order (refill, drain write, write-back
+  // buffer, probe, atomic, drain read).
+  logic [REQS-1:0] cov_req [16];
+  logic [7:0] cov_pair [8];
+  for (genvar b = 0; b < 8; b++) begin : g_cov_bank
+    for (genvar h = 0; h < 2; h++) begin : g_cov_half
+      assign cov_req[2*b+h] = g_bank[b].g_half[h].req;
+    end
+  end
+  always_comb begin
+    for (int i = 0; i < 8; i++) cov_pair[i] = 8'd0;
+    for (int m = 0; m < 16; m++)
+      for (int i = 0; i < REQS; i++)
+        for (int j = i + 1; j < REQS; j++)
+          if (cov_req[m][i] && cov_req[m][j]) cov_pair[i][j] = 1'b1;
+  end
+
+  bank_pipe0_pipe1 : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[0][1]);
+  bank_pipe0_refill : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[0][2]);
+  bank_pipe0_drain : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[0][3]);
+  bank_pipe0_wbb : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[0][4]);
+  bank_pipe0_probe : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[0][5]);
+  bank_pipe0_atomic : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[0][6]);
+  bank_pipe0_drain_read : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[0][7]);
+  bank_pipe1_refill : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[1][2]);
+  bank_pipe1_drain : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[1][3]);
+  bank_pipe1_wbb : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[1][4]);
+  bank_pipe1_probe : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[1][5]);
+  bank_pipe1_atomic : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[1][6]);
+  bank_pipe1_drain_read : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[1][7]);
+  bank_refill_drain : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[2][3]);
+  bank_refill_wbb : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[2][4]);
+  bank_refill_probe : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[2][5]);
+  bank_refill_atomic : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[2][6]);
+  bank_refill_drain_read : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[2][7]);
+  bank_drain_wbb : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[3][4]);
+  bank_drain_probe : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[3][5]);
+  bank_drain_atomic : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[3][6]);
+  bank_drain_drain_read : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[3][7]);
+  bank_wbb_probe : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[4][5]);
+  bank_wbb_atomic : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[4][6]);
+  bank_wbb_drain_read : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[4][7]);
+  bank_probe_atomic : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[5][6]);
+  bank_probe_drain_read : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[5][7]);
+  bank_atomic_drain_read : cover property (@(posedge clk) disable iff (!rst_n) cov_pair[6][7]);
+
 endmodule
 
 bind lw_array lw_array_checker #(

@@ -150,6 +150,34 @@ module lw_coh_checker #(
   a_no_protocol_error :
   assert property (@(posedge clk) disable iff (!rst_n) err_protocol |-> allow_protocol_error);
 
+  // COVER POINTS
+  // A probe crosses an acquire when a source of its line has sent the acquire and has no grant
+  // yet at the lookup result. It crosses a release when its line's ReleaseData has started.
+  localparam logic [2:0] PRB_RESULT = 3'd2;
+  localparam logic [2:0] PRB_WBB = 3'd6;
+  logic cov_lookup;
+  logic cov_cross_acquire;
+  always_comb begin
+    cov_lookup = u_probe.prb_st_q == PRB_RESULT && u_probe.mnt_rsp_valid;
+    cov_cross_acquire = 1'b0;
+    for (int s = 0; s < (1 << SRC_W); s++)
+      if (lw_coh.src_st_q[s] == 2'd1 && lw_coh.src_line_q[s] == u_probe.prb_line_q) cov_cross_acquire = cov_lookup;
+  end
+
+  probe_hits_wbb :
+  cover property (@(posedge clk) disable iff (!rst_n) cov_lookup && !u_probe.mnt_rsp_hit && u_probe.prb_wbb_hit);
+  probe_takes_wbb_line :
+  cover property (@(posedge clk) disable iff (!rst_n) u_probe.prb_wbb_decide && !u_probe.prb_wbb_started);
+  probe_crosses_release :
+  cover property (@(posedge clk) disable iff (!rst_n) u_probe.prb_wbb_decide && u_probe.prb_wbb_started);
+  probe_crosses_acquire : cover property (@(posedge clk) disable iff (!rst_n) cov_cross_acquire);
+  probe_meets_lock :
+  cover property (@(posedge clk) disable iff (!rst_n) u_probe.prb_rsp_hit && u_probe.prb_lock_busy);
+  probe_meets_lr_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) u_probe.prb_rsp_hit && u_probe.prb_hold_busy);
+  probe_meets_drain_pin :
+  cover property (@(posedge clk) disable iff (!rst_n) u_probe.prb_rsp_hit && u_probe.prb_drain_busy);
+
 endmodule
 
 bind lw_coh lw_coh_checker #(

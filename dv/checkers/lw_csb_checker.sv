@@ -367,6 +367,15 @@ module lw_csb_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
                   d2_valid && inv_valid && inv_set == d2_set && inv_way == d2_way);
 
+  // COVER POINTS
+  drain_parked_miss : cover property (@(posedge clk) disable iff (!rst_n) u_drain.park_vec != '0);
+  drain_second_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmt_valid && cmt_ready && !cmt_hit_any && lw_csb.cmt_hit_closed);
+  drain_read_modify_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  u_drain.d2_take && (u_drain.d2_touch & ~u_drain.d2_full) != 8'd0);
+
 endmodule
 
 bind lw_csb lw_csb_checker #(

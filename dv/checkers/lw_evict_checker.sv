@@ -116,6 +116,45 @@ module lw_evict_checker #(
   a_release_starts :
   assert property (@(posedge clk) disable iff (!rst_n) !rel_active && (|rel_cand) |=> rel_active);
 
+  // COVER POINTS
+  // A way counts as skipped when the thread's mask allows it and a pin, the atomic lock or an
+  // MSHR reservation takes it out of the choice.
+  logic [7:0] cov_mask;
+  logic [7:0] cov_pinned;
+  logic [7:0] cov_locked;
+  logic [7:0] cov_reserved;
+  always_comb begin
+    cov_mask = vic_req_thread ? way_mask_t1 : way_mask_t0;
+    cov_pinned = 8'd0;
+    cov_reserved = 8'd0;
+    for (int p = 0; p < PINS; p++)
+      if (pin_valid[p] && pin_set[p*SET_W+:SET_W] == vic_req_set) cov_pinned[pin_way[p*3+:3]] = 1'b1;
+    cov_locked = (lock_valid && lock_set == vic_req_set) ? 8'd1 << lock_way : 8'd0;
+    for (int m = 0; m < MSHRS; m++)
+      if (rsv_valid[m] && rsv_set[m*SET_W+:SET_W] == vic_req_set) cov_reserved[rsv_way[m*3+:3]] = 1'b1;
+  end
+
+  victim_mask_ff : cover property (@(posedge clk) disable iff (!rst_n) vic_gnt && cov_mask == 8'hFF);
+  victim_mask_f0 : cover property (@(posedge clk) disable iff (!rst_n) vic_gnt && cov_mask == 8'hF0);
+  victim_mask_0f : cover property (@(posedge clk) disable iff (!rst_n) vic_gnt && cov_mask == 8'h0F);
+  victim_mask_3c : cover property (@(posedge clk) disable iff (!rst_n) vic_gnt && cov_mask == 8'h3C);
+  victim_mask_c3 : cover property (@(posedge clk) disable iff (!rst_n) vic_gnt && cov_mask == 8'hC3);
+  victim_skips_pinned :
+  cover property (@(posedge clk) disable iff (!rst_n) vic_gnt && (cov_mask & cov_pinned) != 8'd0);
+  victim_skips_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) vic_gnt && (cov_mask & cov_locked) != 8'd0);
+  victim_skips_reserved :
+  cover property (@(posedge clk) disable iff (!rst_n) vic_gnt && (cov_mask & cov_reserved) != 8'd0);
+  victim_wbb_full_t0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  vic_req_valid && !vic_req_thread && lw_evict.evict_dirty && !wbb_open[0] &&
+                  lw_evict.evict_elig != 8'd0);
+  victim_wbb_full_t1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  vic_req_valid && vic_req_thread && lw_evict.evict_dirty && !wbb_open[1] &&
+                  lw_evict.evict_elig != 8'd0);
+  wbb_all_valid : cover property (@(posedge clk) disable iff (!rst_n) &lw_evict.wbb_valid);
+
 endmodule
 
 bind lw_evict lw_evict_checker #(
