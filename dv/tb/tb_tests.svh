@@ -481,9 +481,13 @@ endtask
 
 task automatic t_victim_pending_store();
   longint unsigned lines[$];
-  longint unsigned x;
+  longint unsigned x, y;
   int start;
-  for (int i = 0; i < 8; i++) begin
+  // One way of the set holds a thread 1 line that keeps committed stores waiting while the
+  // misses choose their victims.
+  y = set_line(priv_base(1) + 64'h9_0000, 21, 0);
+  warm_lines(1, '{y});
+  for (int i = 0; i < 7; i++) begin
     lines.push_back(set_line(priv_base(0) + 64'h9_0000, 21, i));
     l2.force_param[line_of(lines[i])] = 1;
   end
@@ -497,11 +501,16 @@ task automatic t_victim_pending_store();
     if (cyc - start > 2000) $fatal(1, "victim_pending_store: no acquire for the stored line");
   end
   if (l2.last_acq_op[line_of(x)] != LW_ACQ_UPGRADE) $fatal(1, "victim_pending_store: store to an S line sent op %0d, not Upgrade", l2.last_acq_op[line_of(x)]);
+  for (int i = 0; i < 64; i++) void'(st(1, y + longint'(8 * (i % 8)), 3, rnd64()));
+  wait_cycles(12);
   for (int i = 0; i < 6; i++) void'(ld(0, set_line(priv_base(0) + 64'h9_0000, 21, 8 + i), 3));
   void'(ld(0, x + 8, 3));
+  // Nine misses against the seven ways open to victim choice, so the thread 1 line is taken too.
+  for (int i = 6; i < 9; i++) void'(ld(0, set_line(priv_base(0) + 64'h9_0000, 21, 8 + i), 3));
   wait_cycles(300);
   l2.hold_line.delete();
   void'(fence(0));
+  void'(fence(1));
   wait_core_idle("victim pending store");
   $display("victim_pending_store: committed store survived victim choice in its set");
 endtask
@@ -1629,6 +1638,7 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_store_test(name, found);
+      if (!found) run_points_test(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

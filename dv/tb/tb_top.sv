@@ -933,6 +933,7 @@ module tb_top;
   `include "tb_tests_store.svh"
   `include "tb_tests.svh"
   `include "tb_tests_atomics.svh"
+  `include "tb_tests_points.svh"
 
   // TEST SELECTION
   initial begin
