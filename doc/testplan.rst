@@ -501,6 +501,107 @@ both an Upgrade and an eviction of the S line across the victim sweep. Each Spik
 fails when no operation was issued ahead of an older one. Random tests and Spike replays
 print their counts of order violations, flushes and acquires.
 
+Internal cover points
+---------------------
+
+Events inside the block that the ports cannot show are counted by cover properties at the
+end of the bound checkers. ``make test COVERAGE=1`` builds the testbench with Verilator's
+``--coverage``, and each run writes its counts to its own ``coverage.dat``. The file
+``dv/coverage/points.txt`` names, for each point, the test whose own run must hit it, or
+``*`` when any test of ``make test`` may. Points that belong to a directed test are listed
+below with that test. The others are hit by the random and Spike runs.
+
+=============================== ======================================== ================================
+Point                           Event                                    Test
+=============================== ======================================== ================================
+``mshr_targets_full_t0``, t1    a load refused because its thread holds  ``mshr_targets_full``
+                                7 targets of the line's MSHR
+``mshr_refuse_cap_t0``          a thread 0 miss refused at its cap with  ``refill_bw``
+                                MSHRs free
+``mshr_refuse_cap_t1``          the same for thread 1                    ``isolation``
+``mshr_refuse_fair_t0``, t1     a refusal by the fair share              ``grant_fairness``
+``load_fb_beat_present``        a load answered from a fill buffer       ``hit_under_fill``
+``load_fb_beat_missing``        a load merged into a fill buffer that    ``beat_not_arrived``
+                                lacks its beat
+``merge_on_last_beat``          a secondary miss merged into a fill      ``merge_last_beat``
+                                buffer in the cycle its last grant beat
+                                is taken
+``data_on_last_write``          a load answered from a fill buffer in    ``merge_last_beat``
+                                the cycle its last beat is written to
+                                the array
+``flush_t1_fill_done``          a line installed after a thread 1 flush  ``flush_inflight``
+                                cancelled its targets
+``victim_mask_f0``, ``0f``      a victim chosen under way mask 0xF0 or   ``isolation``
+                                0x0F
+``victim_mask_3c``, ``c3``      a victim chosen under way mask 0x3C or   ``random_s4``
+                                0xC3
+``victim_skips_locked``         a victim chosen beside the atomic's      ``victim_skips_lock``
+                                locked way
+``victim_skips_reserved``       a victim chosen beside a way reserved by ``victim_pending_store``
+                                an MSHR
+``victim_wbb_full_t0``          a dirty victim held because thread 0 has ``evict_writeback``
+                                no write-back entry
+``victim_with_pending_store``   a victim line with a committed store in  ``victim_pending_store``
+                                the store buffer
+``victim_spares_pending_store`` a victim chosen beside a line with a     ``victim_pending_store``
+                                committed store
+``probe_hits_wbb``              a probe that misses the array and finds  ``probe_cross_release``
+                                its line in the write-back buffer
+``probe_crosses_release``       the same after the line's ReleaseData    ``probe_cross_release``
+                                has started
+``probe_crosses_acquire``       a probe looked up while its line's       ``probe_cross_acquire``
+                                acquire waits for its grant
+``probe_meets_lock``            a probe that finds its line locked by an ``probe_locked_line``
+                                atomic
+``probe_meets_lr_hold``         a probe that finds its line held by an   ``sc_fail_probe``
+                                LR
+``probe_meets_drain_pin``       a probe that finds its way pinned by the ``probe_during_partial_drain``
+                                drain
+``drain_second_entry``          a commit opening a second entry for a    ``store_throughput_interleaved``
+                                line whose entry is draining
+``drain_read_modify_write``     a drain taking a line with a partly      ``store_throughput_narrow``
+                                written word
+``amo_meets_partial_drain``     an AMO in flight while the other         ``amo_partial_drain``
+                                thread's drain holds a partly written
+                                entry for the AMO's word
+``sc_fails_after_evict``        an SC started without its reservation    ``sc_fail_evict``
+                                after the other thread's refill evicted
+                                the line
+=============================== ======================================== ================================
+
+The points left to any test are MSHR allocation and merge per thread, a refusal at the
+floor per thread, victim choice under mask 0xFF, beside a pinned way and with a full
+write-back buffer for thread 1, all 8 write-back entries in use, a probe taking its line
+from the write-back buffer before the ReleaseData starts, the drain's parked store miss,
+an LR hold running out, and bank contention for each of the 28 pairs of the 8 macro
+clients (``bank_pipe0_pipe1`` to ``bank_atomic_drain_read``, clients named pipe0, pipe1,
+refill, drain, wbb, probe, atomic and drain_read). The pairs with the atomic client are
+reached only by ``random_a1``, ``random_a2``, ``spike_atomics`` and ``lrsc_spin_lock``.
+
+A few definitions differ from the plain reading of the event:
+
+* Every MSHR that is not free is held by one of the threads, so the free entries left to a
+  thread at its cap are exactly the other thread's floor reserve, and a refusal for that
+  reserve is the cap refusal. A refusal at the floor is taken as the refusal of a thread
+  that holds exactly its floor, which happens when the other thread holds the rest.
+* The last grant beat is written to the array at the earliest one cycle after it is taken,
+  and from that cycle a load of it is answered from the fill buffer. A secondary miss can
+  therefore merge only in the cycle the beat is taken (offset 0 of ``merge_last_beat``),
+  which ``merge_on_last_beat`` counts. The cycle of the array write is covered by
+  ``data_on_last_write``.
+* A skipped way is a way of the thread's mask that a drain or probe pin, the atomic lock or
+  an MSHR reservation takes out of a granted choice. It need not be the way that the tree
+  PLRU would have picked.
+
+For ``victim_pending_store`` a thread 1 line takes one way of the set and thread 1 stores
+to it 64 times while thread 0 misses nine times into the set, so the victim choice also
+takes a line whose committed stores still wait. ``mshr_targets_full`` and
+``victim_skips_lock`` are in ``tb_tests_points.svh``. The first issues 10 loads per thread to
+a line whose grant is held and fails when more than 7 merge or none is refused. The second
+asks for thread 1 misses into the set of a thread 0 AMO on a dirty line from 4 cycles before
+the AMO to 11 after. The block takes them from 1 cycle before to 11 after, and the test fails
+when no miss was issued from 4 cycles before the AMO to its answer.
+
 Multi-core litmus runs
 ----------------------
 
