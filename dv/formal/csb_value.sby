@@ -1,3 +1,5 @@
+# 4 CSB entries, at most 3 per thread, 8-bit addresses, 2 sets
+
 [options]
 mode bmc
 depth 8
@@ -6,7 +8,7 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -DFV_VALUE -I . lw_csb.v lw_csb_drain.v fv_csb.sv --top fv_csb
+read_slang -G CSB_ENTRIES=4 -G CSB_THREAD_MAX=3 -G PA_W=8 -G SET_W=1 -DFV_VALUE -I . lw_csb.v lw_csb_drain.v fv_csb.sv --top fv_csb
 prep -top fv_csb
 memory_map
 opt -fast

@@ -88,11 +88,6 @@ module fv_csb #(
   logic [2*(CSB_IDX_W+1)-1:0] occ;
   logic mnt_rsp_valid;
 
-  // No atomics unit in this proof.
-  wire             lock_valid = 1'b0;
-  wire [SET_W-1:0] lock_set = '0;
-  wire [      2:0] lock_way = 3'd0;
-
   lw_csb #(
       .CSB_ENTRIES   (CSB_ENTRIES),
       .CSB_THREAD_MAX(CSB_THREAD_MAX),
@@ -123,6 +118,27 @@ module fv_csb #(
   always @* begin
     if (sm_fill_valid) assume (miss_open[sm_fill_idx]);
     assume ({1'b0, cmt_pa[5:0]} + (7'd1 << cmt_size) <= 7'd64);
+  end
+
+  // ATOMIC LOCK
+  // The atomics unit takes a lock only on a way that no drain pin covers, and keeps its set
+  // and way until it lets go.
+  logic lock_seen;
+  logic [SET_W-1:0] lock_set_seen;
+  logic [2:0] lock_way_seen;
+  logic lock_pinned;
+  always @(posedge clk) begin
+    lock_seen <= rst_n && lock_valid;
+    lock_set_seen <= lock_set;
+    lock_way_seen <= lock_way;
+  end
+  always @* begin
+    lock_pinned = 1'b0;
+    for (int p = 0; p < PINS; p++)
+      if (pin_valid[p] && pin_set[p*SET_W+:SET_W] == lock_set && pin_way[p*3+:3] == lock_way)
+        lock_pinned = 1'b1;
+    if (lock_valid && !lock_seen) assume (!lock_pinned);
+    if (lock_valid && lock_seen) assume (lock_set == lock_set_seen && lock_way == lock_way_seen);
   end
 
   // GHOST BYTE

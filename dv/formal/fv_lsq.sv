@@ -48,20 +48,24 @@ module fv_lsq #(
     input logic late_kind,
     input logic late_thread,
     input logic [LQ_IDX_W-1:0] late_lq_idx,
+    input logic [SQ_IDX_W-1:0] late_sq_idx,
     input logic st_tlb_hit_s2,
     input logic [PA_W-1:0] st_tlb_pa_s2,
     input logic st_tlb_exc_s2,
     input logic [2:0] st_tlb_exc_cause_s2,
     input logic csb_cmt_ready,
     input logic [1:0] csb_thread_busy,
-    input logic [2:0] ntf_valid,
-    input logic [3*LINE_W-1:0] ntf_line,
-    input logic [5:0] ntf_thread_mask,
+    input logic [3:0] ntf_valid,
+    input logic [4*LINE_W-1:0] ntf_line,
+    input logic [7:0] ntf_thread_mask,
     input logic pick_thread,
     input logic [LQ_IDX_W-1:0] pick_lq
 );
 
   localparam [2:0] SOP_STORE = 3'd0;
+  localparam [2:0] SOP_AMO = 3'd4;
+  localparam [3:0] AMO_MAXU = 4'd8;
+  localparam LATE_ATOMIC = 1'b1;
 
   function automatic logic rob_ge(logic [ROB_W-1:0] a, logic [ROB_W-1:0] b);
     if (a[ROB_W-1] == b[ROB_W-1]) return a[ROB_W-2:0] >= b[ROB_W-2:0];
@@ -137,6 +141,14 @@ module fv_lsq #(
   logic [2*(SQ_IDX_W+1)-1:0] sq_occ;
   logic [1:0] disp_stall;
   logic err_core_if;
+  logic amo_valid;
+  logic amo_thread;
+  logic [SQ_IDX_W-1:0] amo_sq_idx;
+  logic [ROB_W-1:0] amo_rob;
+  logic [2:0] amo_op;
+  logic [1:0] amo_size;
+  logic [PA_W-1:0] amo_pa;
+  logic [63:0] amo_data;
 
   lw_lsq #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -151,9 +163,10 @@ module fv_lsq #(
   );
 
   // CORE ENVIRONMENT
-  // Plain stores only, and a flush never reaches back past the ops in flight.
+  // Store ops, AMO functions and store positions stay inside their encodings. A flush
+  // reaches back at most 8 operations, so ROB ids stay well inside half their range.
   always @* begin
-    assume (disp_st_op == SOP_STORE && disp_st_pos != 2'd3);
+    assume (disp_st_op <= SOP_AMO && disp_st_amo_func <= AMO_MAXU && disp_st_pos != 2'd3);
     if (flush_valid) assume (flush_back <= 4'd8);
     for (int p = 0; p < 2; p++)
       assume ({1'b0, pipe_addr_pa_s2[p*PA_W+:6]} + (7'd1 << pipe_addr_size_s2[p*2+:2]) <= 7'd64);
@@ -173,12 +186,34 @@ module fv_lsq #(
     end
   end
 
+  // ATOMIC ANSWERS
+  // The atomics unit answers only an atomic it was handed, once, and drops it on a flush.
+  logic [SQ_ENTRIES-1:0] amo_open[2];
+  logic [ROB_W-1:0] amo_open_rob[2][SQ_ENTRIES];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      amo_open[0] <= '0;
+      amo_open[1] <= '0;
+    end else begin
+      if (late_valid && late_kind == LATE_ATOMIC) amo_open[late_thread][late_sq_idx] <= 1'b0;
+      if (flush_valid)
+        for (int i = 0; i < SQ_ENTRIES; i++)
+          if (rob_ge(amo_open_rob[flush_thread][i], flush_rob)) amo_open[flush_thread][i] <= 1'b0;
+      if (amo_valid) begin
+        amo_open[amo_thread][amo_sq_idx] <= 1'b1;
+        amo_open_rob[amo_thread][amo_sq_idx] <= amo_rob;
+      end
+    end
+  end
+  always @* if (rst_n && late_valid && late_kind == LATE_ATOMIC) assume (amo_open[late_thread][late_sq_idx]);
+
   // GHOST STORE QUEUE OF THE PICKED THREAD
   logic g_thread;
   logic [LQ_IDX_W-1:0] g_lq;
   logic [SQ_ENTRIES-1:0] gv;  // in the SQ
   logic [SQ_ENTRIES-1:0] gk;  // address and data written
   logic [SQ_ENTRIES-1:0] gc;  // committed
+  logic [SQ_ENTRIES-1:0] gb;  // FENCE, LR, SC or AMO
   logic [ROB_W-1:0] grob[SQ_ENTRIES];
   logic [PA_W-1:0] gpa[SQ_ENTRIES];
   logic [1:0] gsize[SQ_ENTRIES];
@@ -230,10 +265,10 @@ module fv_lsq #(
         gdata[dut.sq_wr_idx] <= dut.sq_wr_data;
       end
       if (st_commit) gc[cmt_st_sq_idx] <= 1'b1;
-      if (drain) begin
-        gv[ghead] <= 1'b0;
-        ghead <= ghead + 1'b1;
-      end
+      if (drain) gv[ghead] <= 1'b0;
+      // A FENCE or atomic commits at the head of a drained queue and leaves it at once.
+      if (st_commit && gb[cmt_st_sq_idx]) gv[cmt_st_sq_idx] <= 1'b0;
+      ghead <= ghead + SQ_IDX_W'(drain) + SQ_IDX_W'(st_commit && gb[cmt_st_sq_idx]);
       if (g_flush) begin
         for (int i = 0; i < SQ_ENTRIES; i++)
           if (gv[i] && !gc[i] && rob_ge(grob[i], flush_rob) && !(st_commit && cmt_st_sq_idx == i))
@@ -244,6 +279,7 @@ module fv_lsq #(
         gv[disp_st_sq_idx] <= 1'b1;
         gk[disp_st_sq_idx] <= 1'b0;
         gc[disp_st_sq_idx] <= 1'b0;
+        gb[disp_st_sq_idx] <= disp_st_op != SOP_STORE;
         grob[disp_st_sq_idx] <= disp_st_rob;
         gsize[disp_st_sq_idx] <= disp_st_size;
         golder[disp_st_sq_idx] <= gv;

@@ -52,6 +52,7 @@ module fv_mshr #(
     input logic flush_thread,
     input logic [ROB_W-1:0] flush_rob,
     input logic [3:0] mshr_floor,
+    input logic late_hold,
     input logic pick_thread,
     input logic [LQ_IDX_W-1:0] pick_lq
 );
@@ -121,9 +122,6 @@ module fv_mshr #(
   logic [63:0] late_data;
   logic [2*CNT_W-1:0] occ;
   logic err;
-
-  // No atomics unit in this proof.
-  wire late_hold = 1'b0;
 
   lw_mshr #(
       .MSHRS       (MSHRS),
@@ -321,27 +319,54 @@ module fv_mshr #(
 `ifdef FV_BOUND
   // ANSWER BOUND
   // The fill is complete once its buffer holds both beats, or holds a Grant without data.
-  // From then on the target is answered within ANSWER_BOUND cycles. A flush that names it
+  // From then on the target is answered within ANSWER_BOUND cycles, not counting cycles in
+  // which late_hold gives the next cycle's port to an atomic answer. A flush that names it
   // clears its slot at that clock edge, so no slot holds it once the ghost has dropped it.
+  // The bound counts from the cycle of the last beat, one cycle before its buffer shows the fill
+  // complete, and from the target's S4 cycle, in which its slot is already live. A hold in either
+  // cycle lies before the ghost counts, so it adds one cycle to the bound.
 `ifdef FV_ANSWER_BOUND
   localparam int ANSWER_BOUND = `FV_ANSWER_BOUND;
 `else
   localparam int ANSWER_BOUND = FILL_BUFFERS * TARGETS;
 `endif
+  logic [FILL_BUFFERS-1:0] fb_done;
+  logic [FILL_BUFFERS-1:0] fb_done_seen;
+  logic hold_seen;
   logic g_filled;
+  logic g_first;
+  logic s4_filled;
+  logic s4_first;
+  logic [1:0] g_credit;
   logic [3:0] g_wait;
 
-  always @* begin
-    g_filled = 1'b0;
+  always @*
     for (int f = 0; f < FILL_BUFFERS; f++)
-      if (dut.fb_valid[f] && dut.fb_line[f*LINE_W+:LINE_W] == g_line &&
-          (dut.fb_present[f*2+:2] == 2'b11 || dut.fb_nodata[f]))
-        g_filled = 1'b1;
+      fb_done[f] = dut.fb_valid[f] && (dut.fb_present[f*2+:2] == 2'b11 || dut.fb_nodata[f]);
+
+  function automatic logic fill_done(logic [LINE_W-1:0] line, logic first);
+    fill_done = 1'b0;
+    for (int f = 0; f < FILL_BUFFERS; f++)
+      if (fb_done[f] && !(first && fb_done_seen[f]) && dut.fb_line[f*LINE_W+:LINE_W] == line) fill_done = 1'b1;
+  endfunction
+
+  always @* begin
+    g_filled  = fill_done(g_line, 1'b0);
+    g_first   = fill_done(g_line, 1'b1);
+    s4_filled = (s4_tag[0] && fill_done(s4_line[0+:LINE_W], 1'b0)) ||
+                (s4_tag[1] && fill_done(s4_line[LINE_W+:LINE_W], 1'b0));
+    s4_first  = (s4_tag[0] && fill_done(s4_line[0+:LINE_W], 1'b1)) ||
+                (s4_tag[1] && fill_done(s4_line[LINE_W+:LINE_W], 1'b1));
   end
 
   always @(posedge clk) begin
+    fb_done_seen <= rst_n ? fb_done : '0;
+    hold_seen <= rst_n && late_hold;
     if (!rst_n || !pending) g_wait <= 4'd0;
-    else if (g_filled && g_wait != 4'hF) g_wait <= g_wait + 4'd1;
+    else if (g_filled && !late_hold && g_wait != 4'hF) g_wait <= g_wait + 4'd1;
+    if (!rst_n) g_credit <= 2'd0;
+    else if (s4_tag != 2'b00) g_credit <= 2'(late_hold && s4_filled) + 2'(hold_seen && s4_first);
+    else if (pending && g_first && hold_seen) g_credit <= g_credit + 2'd1;
   end
 
   localparam int TGT_W = 1 + LQ_IDX_W + ROB_W + 6 + 2 + 1;
@@ -352,7 +377,7 @@ module fv_mshr #(
 
   always @* begin
     if (rst_n) begin
-      assert (g_wait <= ANSWER_BOUND);
+      assert (g_wait <= ANSWER_BOUND + g_credit);
       if (!pending && s4_tag == 2'b00) begin
         for (int m = 0; m < MSHRS; m++)
           for (int k = 0; k < TARGETS; k++)

@@ -34,7 +34,10 @@ module fv_pipe #(
     input logic [7:0] csb_mask_s3,
     input logic [63:0] csb_data_s3,
     input logic [1:0] mshr_kind_s4,
-    input logic [63:0] mshr_data_s4
+    input logic [63:0] mshr_data_s4,
+    input logic lock_valid,
+    input logic [SET_W-1:0] lock_set,
+    input logic [2:0] lock_way
 );
 
   function automatic logic flushed(logic [ROB_W-1:0] rob, logic [ROB_W-1:0] from);
@@ -85,11 +88,6 @@ module fv_pipe #(
   logic [SET_W-1:0] hit_set_s3;
   logic [2:0] hit_way_s3;
   logic err_core_if;
-
-  // No atomics unit in this proof.
-  wire             lock_valid = 1'b0;
-  wire [SET_W-1:0] lock_set = '0;
-  wire [      2:0] lock_way = 3'd0;
 
   lw_load_pipe #(
       .PIPE_ID (0),

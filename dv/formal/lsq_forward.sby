@@ -1,3 +1,5 @@
+# 4 LQ and 4 SQ entries per thread, 8-bit addresses, 5-bit ROB ids
+
 [options]
 mode bmc
 depth 10
@@ -6,7 +8,7 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang -I . lw_lsq_ctrl.v lw_lq.v lw_lq_search.v lw_sq.v lw_sq_fwd.v lw_st_pipe.v lw_lsq.v fv_lsq.sv --top fv_lsq
+read_slang -G LQ_ENTRIES=4 -G SQ_ENTRIES=4 -G PA_W=8 -G ROB_W=5 -I . lw_lsq_ctrl.v lw_lq.v lw_lq_search.v lw_sq.v lw_sq_fwd.v lw_st_pipe.v lw_lsq.v fv_lsq.sv --top fv_lsq
 prep -top fv_lsq
 memory_map
 opt -fast

@@ -1,3 +1,5 @@
+# 4 MSHRs, 2 targets, 2 fill buffers, 4 LQ entries per thread, 12-bit addresses, 4-bit ROB ids
+
 [options]
 mode bmc
 depth 12
@@ -6,7 +8,7 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -DFV_TARGET -I . lw_mshr_alloc.v lw_mshr_entry.v lw_fill_buffer.v lw_mshr.v fv_mshr.sv --top fv_mshr
+read_slang -G MSHRS=4 -G TARGETS=2 -G FILL_BUFFERS=2 -G PA_W=12 -G ROB_W=4 -DFV_TARGET -I . lw_mshr_alloc.v lw_mshr_entry.v lw_fill_buffer.v lw_mshr.v fv_mshr.sv --top fv_mshr
 prep -top fv_mshr
 memory_map
 opt -fast
