@@ -47,6 +47,9 @@ def copy_rtl(dest):
 
 
 def run_sby(sby, work, timeout):
+    # A status file left by an earlier run must never be read as this run's result.
+    if work.exists():
+        shutil.rmtree(work)
     start = time.monotonic()
     # The solver runs in the process group of sby, so a time-out stops the whole group.
     proc = subprocess.Popen(["sby", "-f", str(sby), "-d", str(work)], stdout=subprocess.PIPE,
@@ -63,7 +66,11 @@ def run_sby(sby, work, timeout):
         return "TIMEOUT", time.monotonic() - start, output
     seconds = time.monotonic() - start
     status_file = work / "status"
-    status = status_file.read_text().split()[0] if status_file.is_file() else "ERROR"
+    words = status_file.read_text().split() if status_file.is_file() else []
+    status = words[0] if words else "ERROR"
+    # sby exits 0 only on PASS, so any other exit code with a PASS status is an error.
+    if status == "PASS" and proc.returncode != 0:
+        status = "ERROR"
     return status, seconds, output
 
 
@@ -81,6 +88,10 @@ def prove(args):
     expected = read_list(pathlib.Path("dv/expected_fail.txt"))
     proofs = sorted(HERE.glob("*.sby"))
     if args.only:
+        unknown = sorted(set(args.only) - {p.stem for p in proofs})
+        if unknown:
+            print(f"error: no such proof: {' '.join(unknown)}")
+            return 1
         proofs = [p for p in proofs if p.stem in args.only]
     if not proofs:
         print("error: no proofs found")
@@ -152,6 +163,9 @@ def mutants(args):
 
 
 def main():
+    if shutil.which("sby") is None:
+        print("error: sby is not on PATH, no proof can run")
+        return 1
     parser = argparse.ArgumentParser()
     parser.add_argument("command", choices=["prove", "mutants"])
     parser.add_argument("--build", default="build/formal")
