@@ -21,6 +21,10 @@ MACRO_MODELS := dv/models/fakeram_256x64.v
 
 REQUIRED_TOOLS := verilator slang eqy python3 g++ make
 
+# Paths outside the repository that the build reads
+REQUIRED_VARS  := FLOW_HOME
+REQUIRED_FILES  = $(SRAM_MACRO_V)
+
 .PHONY: all lint test elab model mutants spike litmus check-tools clean
 LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(LINT_BUILDS))
@@ -100,9 +104,19 @@ mutants:
 	FOUR_STATE_SIM=$(FOUR_STATE_SIM) python3 scripts/mutants.py run $(MUTANTS)
 
 check-tools:
-	@missing=0; for tool in $(REQUIRED_TOOLS); do \
+	@missing=0; for tool in $(sort $(REQUIRED_TOOLS)); do \
 	  if ! command -v $$tool >/dev/null; then echo "error: $$tool is not on PATH" >&2; missing=1; fi; \
-	done; exit $$missing
+	done; \
+	$(foreach var,$(REQUIRED_VARS),if [ -z "$($(var))" ]; then \
+	  echo "error: $(var) is not set, and the build reads files under it" >&2; missing=1; \
+	elif [ ! -d "$($(var))" ]; then echo "error: $(var) names $($(var)), which is not a folder" >&2; missing=1; fi;) \
+	for file in $(REQUIRED_FILES); do \
+	  if [ ! -r "$$file" ]; then echo "error: cannot read $$file" >&2; missing=1; fi; \
+	done; \
+	if command -v yosys >/dev/null && ! yosys -q -p 'help read_slang' >/dev/null 2>&1; then \
+	  echo "error: yosys has no read_slang, which the proofs need" >&2; missing=1; \
+	fi; \
+	exit $$missing
 
 clean:
 	rm -rf $(BUILD)

@@ -5,6 +5,10 @@ FORMAL_BUILD   := build/formal
 FORMAL_TIMEOUT := 300
 FORMAL_JOBS    ?= 3
 
+# sby, its SMT driver and every solver that an engine line names. The yices engine runs yices-smt2.
+FORMAL_SOLVERS := $(sort $(shell sed -n 's/^smtbmc[[:space:]]\{1,\}\([a-z0-9]*\).*/\1/p' dv/formal/*.sby))
+REQUIRED_TOOLS += sby yosys yosys-smtbmc $(patsubst yices,yices-smt2,$(FORMAL_SOLVERS))
+
 .PHONY: formal formal-mutants
 
 formal:
