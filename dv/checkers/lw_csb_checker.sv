@@ -71,7 +71,12 @@ module lw_csb_checker #(
     input logic                             ntf_valid,
     input logic [                      1:0] ntf_thread_mask,
     input logic [            2*HOLD_W-1:0] open_age_q,
-    input logic [              STATE_W-1:0] control_state
+    input logic [              STATE_W-1:0] control_state,
+    input logic [     CSB_ENTRIES*512-1:0] ent_data_q,
+    input logic [             LINE_W+5:0] cmt_pa,
+    input logic [                     63:0] cmt_data,
+    input logic [                LINE_W-1:0] d5_line,
+    input logic [                    511:0] bg_wr_data
 );
 
   function automatic logic [LINE_W-1:0] line_of(int i);
@@ -367,6 +372,121 @@ module lw_csb_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
                   d2_valid && inv_valid && inv_set == d2_set && inv_way == d2_way);
 
+  // FORMAL TWINS
+  // The csb_once and csb_value proofs for every byte. A byte is named by thread, line and
+  // offset. Each commit that covers it owes one write unless it merges into an entry that
+  // already holds it, and each write of it pays one. The number owed must equal the number
+  // of valid entries that hold it and have not written its word.
+  typedef logic [LINE_W+6:0] twin_key_t;
+
+  int          twin_owed      [twin_key_t];
+  logic [ 7:0] twin_value     [twin_key_t];
+  logic        twin_paid_unowed_q;
+  logic        twin_owed_wrong_q;
+  logic        twin_value_wrong_q;
+  logic        twin_data_wrong;
+
+  function automatic twin_key_t twin_key(logic thread, logic [LINE_W-1:0] line, int offset);
+    return {thread, line, 6'(offset)};
+  endfunction
+
+  // Written bytes come from the write stage's entry
+  always_comb begin
+    twin_data_wrong = 1'b0;
+    for (int b = 0; b < 64; b++)
+      if (bg_wr_req && bg_wr_gnt[b/8] && bg_wr_mask[b/8] && ent_mask_q[int'(d5_idx)*64+b] &&
+          bg_wr_data[b*8+:8] != ent_data_q[int'(d5_idx)*512+b*8+:8])
+        twin_data_wrong = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_owed.delete();
+      twin_value.delete();
+      twin_paid_unowed_q <= 1'b0;
+      twin_owed_wrong_q  <= 1'b0;
+      twin_value_wrong_q <= 1'b0;
+    end else begin
+      automatic int        held [twin_key_t];
+      automatic logic      open_held [twin_key_t];
+      automatic logic      paid_unowed = 1'b0;
+      automatic logic      owed_wrong = 1'b0;
+      automatic logic      value_wrong = 1'b0;
+
+      // Entries holding each byte, against the writes owed and the last committed value
+      for (int e = 0; e < CSB_ENTRIES; e++) begin
+        if (ent_valid_q[e]) begin
+          for (int b = 0; b < 64; b++) begin
+            if (ent_mask_q[e*64+b]) begin
+              automatic twin_key_t key = twin_key(ent_thread_q[e], line_of(e), b);
+              if (!(d5_valid && int'(d5_idx) == e && !d5_pend[b/8]))
+                held[key] = held.exists(key) ? held[key] + 1 : 1;
+              if (!ent_closed_q[e]) begin
+                open_held[key] = 1'b1;
+                if (!twin_value.exists(key) || ent_data_q[e*512+b*8+:8] != twin_value[key]) value_wrong = 1'b1;
+              end
+            end
+          end
+        end
+      end
+      for (int e = 0; e < CSB_ENTRIES; e++) begin
+        if (ent_valid_q[e] && ent_closed_q[e]) begin
+          for (int b = 0; b < 64; b++) begin
+            automatic twin_key_t key = twin_key(ent_thread_q[e], line_of(e), b);
+            if (ent_mask_q[e*64+b] && !open_held.exists(key) &&
+                (!twin_value.exists(key) || ent_data_q[e*512+b*8+:8] != twin_value[key]))
+              value_wrong = 1'b1;
+          end
+        end
+      end
+      foreach (held[key]) if (!twin_owed.exists(key) || twin_owed[key] != held[key]) owed_wrong = 1'b1;
+      foreach (twin_owed[key]) if (!held.exists(key)) owed_wrong = 1'b1;
+
+      // Writes pay, commits owe
+      if (bg_wr_req) begin
+        for (int b = 0; b < 64; b++) begin
+          if (bg_wr_gnt[b/8] && bg_wr_mask[b/8] && ent_mask_q[int'(d5_idx)*64+b]) begin
+            automatic twin_key_t key = twin_key(d5_thread, d5_line, b);
+            if (!twin_owed.exists(key) || twin_owed[key] == 0) paid_unowed = 1'b1;
+            else if (twin_owed[key] == 1) twin_owed.delete(key);
+            else twin_owed[key] = twin_owed[key] - 1;
+          end
+        end
+      end
+      if (cmt_valid && cmt_ready) begin
+        for (int b = 0; b < 64; b++) begin
+          if (cmt_line_mask[b]) begin
+            automatic twin_key_t key = twin_key(cmt_thread, cmt_pa[LINE_W+5:6], b);
+            if (!(cmt_hit_any && ent_valid_q[cmt_idx] && ent_mask_q[int'(cmt_idx)*64+b]))
+              twin_owed[key] = twin_owed.exists(key) ? twin_owed[key] + 1 : 1;
+            twin_value[key] = cmt_data[(b-int'(cmt_pa[5:0]))*8+:8];
+          end
+        end
+      end
+
+      twin_paid_unowed_q <= paid_unowed;
+      twin_owed_wrong_q  <= owed_wrong;
+      twin_value_wrong_q <= value_wrong;
+    end
+  end
+
+  // The model compares on the clock edge, so its findings show one cycle later.
+  a_twin_write_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_paid_unowed_q)
+  else $error("CSB wrote a byte that no commit owed");
+
+  a_twin_owed_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_owed_wrong_q)
+  else $error("CSB writes owed differ from the entries that still hold the bytes");
+
+  a_twin_write_value :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_data_wrong)
+  else $error("CSB wrote data that its entry does not hold");
+
+  a_twin_held_value :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_value_wrong_q)
+  else $error("CSB entry holds a byte other than the last committed value");
+
 endmodule
 
 bind lw_csb lw_csb_checker #(
@@ -447,5 +567,10 @@ bind lw_csb lw_csb_checker #(
                            open_valid_q, open_age_q, open_life_q, u_drain.d1_valid_q, u_drain.d2_valid_q,
                            u_drain.d3_valid_q, u_drain.d3_first_q, u_drain.d3_pend_q, u_drain.d3_wait_q,
                            u_drain.d4_valid_q, u_drain.d4_wait_q, u_drain.d5_valid_q, u_drain.d5_pend_q,
-                           u_drain.ms_valid_q, u_drain.ntf_valid, u_drain.sm_done_valid, fwd_mask_s3}))
+                           u_drain.ms_valid_q, u_drain.ntf_valid, u_drain.sm_done_valid, fwd_mask_s3})),
+    .ent_data_q     (ent_data_q),
+    .cmt_pa         (cmt_pa),
+    .cmt_data       (cmt_data),
+    .d5_line        (u_drain.d5_line_q),
+    .bg_wr_data     (bg_wr_data)
 );

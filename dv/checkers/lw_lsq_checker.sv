@@ -3,7 +3,8 @@ module lw_lsq_checker #(
     parameter SQ_ENTRIES = 24,
     parameter LQ_IDX_W   = 5,
     parameter SQ_IDX_W   = 5,
-    parameter PA_W       = 44
+    parameter PA_W       = 44,
+    parameter ROB_W      = 8
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -42,7 +43,26 @@ module lw_lsq_checker #(
     input logic                      ordv_valid,
     input logic [2*(LQ_IDX_W+1)-1:0] lq_occ,
     input logic [2*(SQ_IDX_W+1)-1:0] sq_occ,
-    input logic [  2*LQ_ENTRIES-1:0] lq_valid
+    input logic [  2*LQ_ENTRIES-1:0] lq_valid,
+    input logic [  2*LQ_IDX_W-1:0] disp_ld_lq_idx,
+    input logic [     2*ROB_W-1:0] disp_ld_rob,
+    input logic [       ROB_W-1:0] disp_st_rob,
+    input logic [               2:0] disp_st_op,
+    input logic [               1:0] disp_st_size,
+    input logic                      flush_valid,
+    input logic                      flush_thread,
+    input logic [       ROB_W-1:0] flush_rob,
+    input logic                      sq_wr_valid,
+    input logic                      sq_wr_thread,
+    input logic [    SQ_IDX_W-1:0] sq_wr_idx,
+    input logic [          PA_W-1:0] sq_wr_pa,
+    input logic [              63:0] sq_wr_data,
+    input logic [               1:0] pipe_addr_valid_s2,
+    input logic [               1:0] pipe_addr_thread_s2,
+    input logic [  2*LQ_IDX_W-1:0] pipe_addr_lq_idx_s2,
+    input logic [        2*PA_W-1:0] pipe_addr_pa_s2,
+    input logic [               3:0] pipe_addr_size_s2,
+    input logic [             127:0] pipe_fwd_data_s3
 );
 
   // OCCUPANCY
@@ -185,6 +205,175 @@ module lw_lsq_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) disp_stall[1] && disp_ld_valid[0] && !disp_ld_thread[0] &&
                   disp_ld_ready[0]);
 
+  // FORMAL TWINS
+  // The lsq_forward and lsq_value proofs for every load. The model keeps each SQ entry with
+  // its age order and the address and data of its SQ write, and each load's older stores,
+  // taken at dispatch.
+  localparam logic [2:0] TWIN_SOP_STORE = 3'd0;
+
+  function automatic logic twin_rob_ge(logic [ROB_W-1:0] a, logic [ROB_W-1:0] b);
+    if (a[ROB_W-1] == b[ROB_W-1]) return a[ROB_W-2:0] >= b[ROB_W-2:0];
+    return a[ROB_W-2:0] < b[ROB_W-2:0];
+  endfunction
+
+  logic [SQ_ENTRIES-1:0] twin_sv        [2];  // in the SQ
+  logic [SQ_ENTRIES-1:0] twin_sk        [2];  // address and data written
+  logic [SQ_ENTRIES-1:0] twin_sc        [2];  // committed
+  logic [SQ_ENTRIES-1:0] twin_sb        [2];  // FENCE, LR, SC or AMO
+  logic [SQ_ENTRIES-1:0] twin_older     [2][SQ_ENTRIES];
+  logic [     ROB_W-1:0] twin_srob      [2][SQ_ENTRIES];
+  logic [      PA_W-1:0] twin_spa       [2][SQ_ENTRIES];
+  logic [           1:0] twin_ssize     [2][SQ_ENTRIES];
+  logic [          63:0] twin_sdata     [2][SQ_ENTRIES];
+  logic [  SQ_IDX_W-1:0] twin_head      [2];
+  logic [LQ_ENTRIES-1:0] twin_ld_live   [2];
+  logic [     ROB_W-1:0] twin_ld_rob    [2][LQ_ENTRIES];
+  logic [SQ_ENTRIES-1:0] twin_ld_older  [2][LQ_ENTRIES];
+
+  logic [           1:0] twin_chk;
+  logic [           1:0] twin_hit;
+  logic [           1:0] twin_partial;
+  logic [          63:0] twin_data      [2];
+  logic [          63:0] twin_mask      [2];
+  logic [           1:0] twin_chk_s3;
+  logic [           1:0] twin_hit_s3;
+  logic [           1:0] twin_partial_s3;
+  logic [          63:0] twin_data_s3   [2];
+  logic [          63:0] twin_mask_s3   [2];
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      automatic logic                t = pipe_addr_thread_s2[p];
+      automatic logic [LQ_IDX_W-1:0] l = pipe_addr_lq_idx_s2[p*LQ_IDX_W+:LQ_IDX_W];
+      automatic logic [PA_W-1:0]     pa = pipe_addr_pa_s2[p*PA_W+:PA_W];
+      automatic int                  ld_start = int'(pa[5:0]);
+      automatic int                  ld_end = ld_start + (1 << pipe_addr_size_s2[p*2+:2]);
+      automatic logic [SQ_ENTRIES-1:0] cand = '0;
+      automatic int                  young = 0;
+      automatic int                  st_start;
+      automatic int                  st_end;
+      twin_chk[p] = pipe_addr_valid_s2[p] && int'(l) < LQ_ENTRIES && twin_ld_live[t][l] &&
+                    lq_valid[t*LQ_ENTRIES+int'(l)];
+      for (int i = 0; i < SQ_ENTRIES; i++) begin
+        st_start = int'(twin_spa[t][i][5:0]);
+        st_end = st_start + (1 << twin_ssize[t][i]);
+        cand[i] = twin_sv[t][i] && twin_sk[t][i] && twin_ld_older[t][l][i] &&
+                  twin_spa[t][i][PA_W-1:6] == pa[PA_W-1:6] && st_start < ld_end && ld_start < st_end;
+      end
+      for (int i = 0; i < SQ_ENTRIES; i++) begin
+        automatic logic is_young = cand[i];
+        for (int j = 0; j < SQ_ENTRIES; j++) if (cand[j] && twin_older[t][j][i]) is_young = 1'b0;
+        if (is_young) young = i;
+      end
+      st_start = int'(twin_spa[t][young][5:0]);
+      st_end = st_start + (1 << twin_ssize[t][young]);
+      twin_hit[p] = |cand;
+      twin_partial[p] = !(st_start <= ld_start && ld_end <= st_end);
+      twin_data[p] = '0;
+      twin_mask[p] = '0;
+      for (int b = 0; b < 8; b++) begin
+        if (b < (1 << pipe_addr_size_s2[p*2+:2]) && ld_start + b >= st_start && ld_start + b < st_end) begin
+          twin_mask[p][b*8+:8] = 8'hFF;
+          twin_data[p][b*8+:8] = twin_sdata[t][young][(ld_start+b-st_start)*8+:8];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 2; t++) begin
+        twin_sv[t]      <= '0;
+        twin_sk[t]      <= '0;
+        twin_sc[t]      <= '0;
+        twin_head[t]    <= '0;
+        twin_ld_live[t] <= '0;
+      end
+      twin_chk_s3 <= 2'b00;
+    end else begin
+      twin_chk_s3     <= twin_chk;
+      twin_hit_s3     <= twin_hit;
+      twin_partial_s3 <= twin_partial;
+      twin_data_s3    <= twin_data;
+      twin_mask_s3    <= twin_mask;
+
+      if (sq_wr_valid && twin_sv[sq_wr_thread][sq_wr_idx]) begin
+        twin_sk[sq_wr_thread][sq_wr_idx]    <= 1'b1;
+        twin_spa[sq_wr_thread][sq_wr_idx]   <= sq_wr_pa;
+        twin_sdata[sq_wr_thread][sq_wr_idx] <= sq_wr_data;
+      end
+
+      // A FENCE or atomic commits at the head of a drained queue and leaves it at once.
+      for (int t = 0; t < 2; t++) begin
+        automatic logic drain = csb_cmt_valid && csb_cmt_ready && csb_cmt_thread == t;
+        automatic logic commit = cmt_st_valid && cmt_st_ready && cmt_st_thread == t;
+        automatic logic leave = commit && twin_sb[t][cmt_st_sq_idx];
+        if (commit) twin_sc[t][cmt_st_sq_idx] <= 1'b1;
+        if (drain) twin_sv[t][twin_head[t]] <= 1'b0;
+        if (leave) twin_sv[t][cmt_st_sq_idx] <= 1'b0;
+        twin_head[t] <= twin_head[t] + SQ_IDX_W'(drain) + SQ_IDX_W'(leave);
+        if (int'(twin_head[t] + SQ_IDX_W'(drain) + SQ_IDX_W'(leave)) >= SQ_ENTRIES)
+          twin_head[t] <= twin_head[t] + SQ_IDX_W'(drain) + SQ_IDX_W'(leave) - SQ_IDX_W'(SQ_ENTRIES);
+        if (flush_valid && flush_thread == t) begin
+          for (int i = 0; i < SQ_ENTRIES; i++)
+            if (twin_sv[t][i] && !twin_sc[t][i] && twin_rob_ge(twin_srob[t][i], flush_rob) &&
+                !(commit && cmt_st_sq_idx == i))
+              twin_sv[t][i] <= 1'b0;
+          for (int l = 0; l < LQ_ENTRIES; l++)
+            if (twin_rob_ge(twin_ld_rob[t][l], flush_rob)) twin_ld_live[t][l] <= 1'b0;
+        end
+      end
+
+      if (disp_st_valid && disp_st_ready) begin
+        automatic logic t = disp_st_thread;
+        automatic logic [SQ_IDX_W-1:0] i = disp_st_sq_idx;
+        twin_sv[t][i]    <= 1'b1;
+        twin_sk[t][i]    <= 1'b0;
+        twin_sc[t][i]    <= 1'b0;
+        twin_sb[t][i]    <= disp_st_op != TWIN_SOP_STORE;
+        twin_srob[t][i]  <= disp_st_rob;
+        twin_ssize[t][i] <= disp_st_size;
+        twin_older[t][i] <= twin_sv[t];
+        for (int j = 0; j < SQ_ENTRIES; j++) twin_older[t][j][i] <= 1'b0;
+        for (int l = 0; l < LQ_ENTRIES; l++) twin_ld_older[t][l][i] <= 1'b0;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (disp_ld_valid[s] && disp_ld_ready[s]) begin
+          automatic logic t = disp_ld_thread[s];
+          automatic logic [LQ_IDX_W-1:0] l = disp_ld_lq_idx[s*LQ_IDX_W+:LQ_IDX_W];
+          automatic logic [SQ_ENTRIES-1:0] older = twin_sv[t];
+          if (disp_st_valid && disp_st_ready && disp_st_thread == t &&
+              (disp_st_pos == 2'd0 || (s == 1 && disp_st_pos == 2'd1)))
+            older[disp_st_sq_idx] = 1'b1;
+          twin_ld_live[t][l]  <= 1'b1;
+          twin_ld_rob[t][l]   <= disp_ld_rob[s*ROB_W+:ROB_W];
+          twin_ld_older[t][l] <= older;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_twin_forward
+    a_twin_forward_hit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     twin_chk_s3[p] |-> pipe_fwd_hit_s3[p] == twin_hit_s3[p])
+    else $error("pipe %0d forwarding hit %0b, the youngest older store says %0b", p, pipe_fwd_hit_s3[p],
+                twin_hit_s3[p]);
+
+    a_twin_forward_partial :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     twin_chk_s3[p] && twin_hit_s3[p] |-> pipe_fwd_partial_s3[p] == twin_partial_s3[p])
+    else $error("pipe %0d partial match %0b, the youngest older store says %0b", p, pipe_fwd_partial_s3[p],
+                twin_partial_s3[p]);
+
+    a_twin_forward_value :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     twin_chk_s3[p] && twin_hit_s3[p] && !twin_partial_s3[p] |->
+                     (pipe_fwd_data_s3[p*64+:64] & twin_mask_s3[p]) == twin_data_s3[p])
+    else $error("pipe %0d forwarded %h, the youngest older store holds %h", p, pipe_fwd_data_s3[p*64+:64],
+                twin_data_s3[p]);
+  end
+
 endmodule
 
 bind lw_lsq lw_lsq_checker #(
@@ -192,7 +381,8 @@ bind lw_lsq lw_lsq_checker #(
     .SQ_ENTRIES(SQ_ENTRIES),
     .LQ_IDX_W  (LQ_IDX_W),
     .SQ_IDX_W  (SQ_IDX_W),
-    .PA_W      (PA_W)
+    .PA_W      (PA_W),
+    .ROB_W     (ROB_W)
 ) u_lw_lsq_checker (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -231,5 +421,24 @@ bind lw_lsq lw_lsq_checker #(
     .ordv_valid         (ordv_valid),
     .lq_occ             (lq_occ),
     .sq_occ             (sq_occ),
-    .lq_valid           (lq_valid)
+    .lq_valid           (lq_valid),
+    .disp_ld_lq_idx     (disp_ld_lq_idx),
+    .disp_ld_rob        (disp_ld_rob),
+    .disp_st_rob        (disp_st_rob),
+    .disp_st_op         (disp_st_op),
+    .disp_st_size       (disp_st_size),
+    .flush_valid        (flush_valid),
+    .flush_thread       (flush_thread),
+    .flush_rob          (flush_rob),
+    .sq_wr_valid        (sq_wr_valid),
+    .sq_wr_thread       (sq_wr_thread),
+    .sq_wr_idx          (sq_wr_idx),
+    .sq_wr_pa           (sq_wr_pa),
+    .sq_wr_data         (sq_wr_data),
+    .pipe_addr_valid_s2 (pipe_addr_valid_s2),
+    .pipe_addr_thread_s2(pipe_addr_thread_s2),
+    .pipe_addr_lq_idx_s2(pipe_addr_lq_idx_s2),
+    .pipe_addr_pa_s2    (pipe_addr_pa_s2),
+    .pipe_addr_size_s2  (pipe_addr_size_s2),
+    .pipe_fwd_data_s3   (pipe_fwd_data_s3)
 );

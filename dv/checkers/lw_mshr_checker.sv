@@ -55,7 +55,14 @@ module lw_mshr_checker #(
     input logic [      MSHRS*TARGETS-1:0] mshr_tlive,
     input logic [              TGT_W-1:0] mshr_tdata      [MSHRS*TARGETS],
     input logic [            TARGETS-1:0] fb_tlive        [FILL_BUFFERS],
-    input logic [              TGT_W-1:0] fb_tdata        [FILL_BUFFERS*TARGETS]
+    input logic [              TGT_W-1:0] fb_tdata        [FILL_BUFFERS*TARGETS],
+    input logic                           late_hold,
+    input logic                           sm_req_valid,
+    input logic                           sm_req_thread,
+    input logic [             LINE_W-1:0] sm_req_line,
+    input logic                           sm_req_ready,
+    input logic [                    1:0] al_valid,
+    input logic [                    1:0] al_thread
 );
 
   localparam MK_TARGET = 2'd1;
@@ -301,6 +308,152 @@ module lw_mshr_checker #(
         vic_req_valid && fb_hold[f] && fb_src[f] == vic_req_mshr |=> !fb_hold[f]);
   end
 
+  // FORMAL TWINS
+  // The properties of the MSHR proofs, for every target and line at the bound size.
+  logic twin_dup_line;
+
+  always_comb begin
+    twin_dup_line = 1'b0;
+    for (int a = 0; a < MSHRS; a++)
+      for (int b = a + 1; b < MSHRS; b++)
+        if (mshr_valid[a] && mshr_valid[b] && mshr_line[a*LINE_W+:LINE_W] == mshr_line[b*LINE_W+:LINE_W])
+          twin_dup_line = 1'b1;
+  end
+
+  a_twin_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_dup_line)
+  else $error("lw_mshr: two valid MSHRs hold one line");
+
+  // Targets, by thread and LQ index
+  localparam int TWIN_TAGS = 2 << LQ_IDX_W;
+
+  logic [           1:0] twin_s4_valid;
+  logic [           1:0] twin_s4_dead;
+  logic [           1:0] twin_s4_thread;
+  logic [2*LQ_IDX_W-1:0] twin_s4_lq;
+  logic [   2*ROB_W-1:0] twin_s4_rob;
+  logic [  2*LINE_W-1:0] twin_s4_line;
+  logic [ TWIN_TAGS-1:0] twin_pending;
+  logic [ TWIN_TAGS-1:0] twin_seen;
+  logic [ TWIN_TAGS-1:0] twin_credit;
+  logic [     ROB_W-1:0] twin_rob             [TWIN_TAGS];
+  logic [    LINE_W-1:0] twin_line            [TWIN_TAGS];
+  int                    twin_wait            [TWIN_TAGS];
+  logic [ TWIN_TAGS-1:0] twin_filled;
+  logic [ TWIN_TAGS-1:0] twin_in_s4;
+  logic                  twin_gack_early;
+  logic                  twin_late_ok;
+  logic                  twin_over_bound;
+  logic                  twin_stale_slot;
+
+  function automatic int twin_tag(logic thread, logic [LQ_IDX_W-1:0] lq);
+    return int'({thread, lq});
+  endfunction
+
+  always_comb begin
+    twin_gack_early = 1'b0;
+    twin_over_bound = 1'b0;
+    twin_stale_slot = 1'b0;
+    twin_in_s4 = '0;
+    for (int p = 0; p < 2; p++)
+      if (twin_s4_valid[p]) twin_in_s4[twin_tag(twin_s4_thread[p], twin_s4_lq[p*LQ_IDX_W+:LQ_IDX_W])] = 1'b1;
+    for (int g = 0; g < TWIN_TAGS; g++) begin
+      twin_filled[g] = twin_pending[g] && line_filled(twin_line[g]);
+      if (twin_pending[g] && gack_valid && gack_addr[PA_W-1:6] == twin_line[g]) twin_gack_early = 1'b1;
+      if (twin_seen[g] && twin_wait[g] > ANSWER_BOUND + int'(twin_credit[g])) twin_over_bound = 1'b1;
+    end
+    for (int m = 0; m < MSHRS * TARGETS; m++)
+      if (mshr_open[m/TARGETS] && mshr_tlive[m] &&
+          !twin_pending[twin_tag(mshr_tdata[m][0], mshr_tdata[m][1+:LQ_IDX_W])] &&
+          !twin_in_s4[twin_tag(mshr_tdata[m][0], mshr_tdata[m][1+:LQ_IDX_W])])
+        twin_stale_slot = 1'b1;
+    for (int f = 0; f < FILL_BUFFERS * TARGETS; f++)
+      if (fb_valid[f/TARGETS] && fb_tlive[f/TARGETS][f%TARGETS] &&
+          !twin_pending[twin_tag(fb_tdata[f][0], fb_tdata[f][1+:LQ_IDX_W])] &&
+          !twin_in_s4[twin_tag(fb_tdata[f][0], fb_tdata[f][1+:LQ_IDX_W])])
+        twin_stale_slot = 1'b1;
+    twin_late_ok = twin_pending[twin_tag(late_thread, late_lq_idx)] &&
+                   twin_rob[twin_tag(late_thread, late_lq_idx)] == late_rob;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_s4_valid <= 2'b00;
+      twin_pending  <= '0;
+      twin_seen     <= '0;
+    end else begin
+      twin_s4_valid  <= req_valid_s3;
+      twin_s4_thread <= req_thread_s3;
+      twin_s4_lq     <= req_lq_idx_s3;
+      twin_s4_rob    <= req_rob_s3;
+      twin_s4_line   <= {req_pa_s3[PA_W+6+:LINE_W], req_pa_s3[6+:LINE_W]};
+      for (int p = 0; p < 2; p++)
+        twin_s4_dead[p] <= flush_valid && flush_thread == req_thread_s3[p] &&
+                           younger_or_same(req_rob_s3[p*ROB_W+:ROB_W], flush_rob);
+      // A cycle in which late_hold gives the next port cycle to an atomic is not counted. The
+      // slot is live in the target's S4 cycle, so a hold then, with the fill complete, adds one.
+      for (int g = 0; g < TWIN_TAGS; g++)
+        if (twin_filled[g] && !late_hold) twin_wait[g] <= twin_wait[g] + 1;
+      if (late_valid) twin_pending[twin_tag(late_thread, late_lq_idx)] <= 1'b0;
+      if (flush_valid)
+        for (int i = 0; i < (1 << LQ_IDX_W); i++)
+          if (younger_or_same(twin_rob[twin_tag(flush_thread, LQ_IDX_W'(i))], flush_rob))
+            twin_pending[twin_tag(flush_thread, LQ_IDX_W'(i))] <= 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        automatic int g = twin_tag(twin_s4_thread[p], twin_s4_lq[p*LQ_IDX_W+:LQ_IDX_W]);
+        if (twin_s4_valid[p] && rsp_valid_s4[p] && rsp_kind_s4[p*2+:2] == MK_TARGET && !twin_s4_dead[p] &&
+            !(flush_valid && flush_thread == twin_s4_thread[p] &&
+              younger_or_same(twin_s4_rob[p*ROB_W+:ROB_W], flush_rob))) begin
+          twin_pending[g] <= 1'b1;
+          twin_seen[g]    <= 1'b1;
+          twin_credit[g]  <= late_hold && line_filled(twin_s4_line[p*LINE_W+:LINE_W]);
+          twin_rob[g]     <= twin_s4_rob[p*ROB_W+:ROB_W];
+          twin_line[g]    <= twin_s4_line[p*LINE_W+:LINE_W];
+          twin_wait[g]    <= 0;
+        end
+      end
+    end
+  end
+
+  a_twin_target_answered_once :
+  assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> twin_late_ok)
+  else $error("lw_mshr: late answer for thread %0d lq %0d that no target waits for", late_thread, late_lq_idx);
+
+  a_twin_target_before_gack :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_gack_early)
+  else $error("lw_mshr: GrantAck for line %h while a target of it waits", gack_addr[PA_W-1:6]);
+
+  a_twin_target_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_over_bound)
+  else $error("lw_mshr: a target waits more than %0d cycles after its fill", ANSWER_BOUND);
+
+  a_twin_slot_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_stale_slot)
+  else $error("lw_mshr: a live target slot holds an answered or flushed target");
+
+  // Store misses below the floor
+  logic twin_sm_below;
+
+  always_comb begin
+    logic [CNT_W:0] mine;
+    logic held;
+    mine = {1'b0, occ[sm_req_thread*CNT_W+:CNT_W]};
+    for (int p = 0; p < 2; p++)
+      if (al_valid[p] && al_thread[p] == sm_req_thread) mine = mine + 1'b1;
+    held = 1'b0;
+    for (int m = 0; m < MSHRS; m++)
+      if (mshr_valid[m] && mshr_line[m*LINE_W+:LINE_W] == sm_req_line) held = 1'b1;
+    for (int f = 0; f < FILL_BUFFERS; f++)
+      if (fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == sm_req_line) held = 1'b1;
+    for (int p = 0; p < 2; p++)
+      if (al_valid[p] && req_pa_s3[p*PA_W+6+:LINE_W] == sm_req_line) held = 1'b1;
+    twin_sm_below = !floor_moved && sm_req_valid && !held && mine < {1'b0, floor_eff};
+  end
+
+  a_twin_floor_store :
+  assert property (@(posedge clk) disable iff (!rst_n) twin_sm_below |-> sm_req_ready)
+  else $error("lw_mshr: store miss of thread %0d refused below its floor", sm_req_thread);
+
 endmodule
 
 bind lw_mshr lw_mshr_checker #(
@@ -356,5 +509,12 @@ bind lw_mshr lw_mshr_checker #(
     .mshr_tlive   (mshr_tlive),
     .mshr_tdata   (u_entry.tdata),
     .fb_tlive     (u_fill.tlive),
-    .fb_tdata     (u_fill.tdata)
+    .fb_tdata     (u_fill.tdata),
+    .late_hold    (late_hold),
+    .sm_req_valid (sm_req_valid),
+    .sm_req_thread(sm_req_thread),
+    .sm_req_line  (sm_req_line),
+    .sm_req_ready (sm_req_ready),
+    .al_valid     (u_alloc.al_valid),
+    .al_thread    (u_alloc.al_thread)
 );

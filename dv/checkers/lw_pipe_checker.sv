@@ -1,4 +1,7 @@
-module lw_pipe_checker (
+module lw_pipe_checker #(
+    parameter LQ_IDX_W = 5,
+    parameter ROB_W    = 8
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       port_busy,
@@ -11,7 +14,15 @@ module lw_pipe_checker (
     input logic       hit_valid_s3,
     input logic       miss_valid_s3,
     input logic       mshr_valid_s4,
-    input logic       err_core_if
+    input logic       err_core_if,
+    input logic                iss_thread,
+    input logic [LQ_IDX_W-1:0] iss_lq_idx,
+    input logic [   ROB_W-1:0] lq_rd_rob_s1,
+    input logic                flush_thread,
+    input logic [   ROB_W-1:0] flush_rob,
+    input logic                rsp_thread,
+    input logic [LQ_IDX_W-1:0] rsp_lq_idx,
+    input logic [   ROB_W-1:0] rsp_rob
 );
 
   `include "lw_defs.vh"
@@ -68,9 +79,51 @@ module lw_pipe_checker (
   a_mshr_answers :
   assert property (@(posedge clk) disable iff (!rst_n) miss_valid_s3 |=> mshr_valid_s4);
 
+  // FORMAL TWINS
+  // The pipe_latency proof: a response exactly four cycles after each issue with a valid
+  // LQ entry, with its thread, LQ index and ROB id, unless a flush names the load on the way.
+  function automatic logic twin_flushed(logic [ROB_W-1:0] rob, logic [ROB_W-1:0] from);
+    if (rob[ROB_W-1] == from[ROB_W-1]) return rob[ROB_W-2:0] >= from[ROB_W-2:0];
+    return rob[ROB_W-2:0] < from[ROB_W-2:0];
+  endfunction
+
+  logic [         4:1] twin_live;
+  logic [         4:1] twin_thread;
+  logic [LQ_IDX_W-1:0] twin_lq      [4:1];
+  logic [   ROB_W-1:0] twin_rob     [4:1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) twin_live <= '0;
+    else begin
+      twin_live[1]   <= fire && !(flush_valid && flush_thread == iss_thread && twin_flushed(lq_rd_rob_s1, flush_rob));
+      twin_thread[1] <= iss_thread;
+      twin_lq[1]     <= iss_lq_idx;
+      twin_rob[1]    <= lq_rd_rob_s1;
+      for (int k = 2; k <= 4; k++) begin
+        twin_live[k] <= twin_live[k-1] &&
+                        !(flush_valid && flush_thread == twin_thread[k-1] && twin_flushed(twin_rob[k-1], flush_rob));
+        twin_thread[k] <= twin_thread[k-1];
+        twin_lq[k]     <= twin_lq[k-1];
+        twin_rob[k]    <= twin_rob[k-1];
+      end
+    end
+  end
+
+  a_twin_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == twin_live[4])
+  else $error("response valid %0b, but the issue four cycles before says %0b", rsp_valid, twin_live[4]);
+
+  a_twin_latency_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   twin_live[4] |-> rsp_thread == twin_thread[4] && rsp_lq_idx == twin_lq[4] && rsp_rob == twin_rob[4])
+  else $error("response names another load than the one issued four cycles before");
+
 endmodule
 
-bind lw_load_pipe lw_pipe_checker u_pipe_checker (
+bind lw_load_pipe lw_pipe_checker #(
+    .LQ_IDX_W(LQ_IDX_W),
+    .ROB_W   (ROB_W)
+) u_pipe_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .port_busy     (port_busy),
@@ -83,5 +136,13 @@ bind lw_load_pipe lw_pipe_checker u_pipe_checker (
     .hit_valid_s3  (hit_valid_s3),
     .miss_valid_s3 (miss_valid_s3),
     .mshr_valid_s4 (mshr_valid_s4),
-    .err_core_if   (err_core_if)
+    .err_core_if   (err_core_if),
+    .iss_thread    (iss_thread),
+    .iss_lq_idx    (iss_lq_idx),
+    .lq_rd_rob_s1  (lq_rd_rob_s1),
+    .flush_thread  (flush_thread),
+    .flush_rob     (flush_rob),
+    .rsp_thread    (rsp_thread),
+    .rsp_lq_idx    (rsp_lq_idx),
+    .rsp_rob       (rsp_rob)
 );
