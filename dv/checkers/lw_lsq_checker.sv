@@ -357,21 +357,21 @@ module lw_lsq_checker #(
     a_twin_forward_hit :
     assert property (@(posedge clk) disable iff (!rst_n)
                      twin_chk_s3[p] |-> pipe_fwd_hit_s3[p] == twin_hit_s3[p])
-    else $error("pipe %0d forwarding hit %0b, the youngest older store says %0b", p, pipe_fwd_hit_s3[p],
-                twin_hit_s3[p]);
+    else $error("pipe %0d forwarding hit %0b, the youngest older store says %0b", p, $sampled(pipe_fwd_hit_s3[p]),
+                $sampled(twin_hit_s3[p]));
 
     a_twin_forward_partial :
     assert property (@(posedge clk) disable iff (!rst_n)
                      twin_chk_s3[p] && twin_hit_s3[p] |-> pipe_fwd_partial_s3[p] == twin_partial_s3[p])
-    else $error("pipe %0d partial match %0b, the youngest older store says %0b", p, pipe_fwd_partial_s3[p],
-                twin_partial_s3[p]);
+    else $error("pipe %0d partial match %0b, the youngest older store says %0b", p,
+                $sampled(pipe_fwd_partial_s3[p]), $sampled(twin_partial_s3[p]));
 
     a_twin_forward_value :
     assert property (@(posedge clk) disable iff (!rst_n)
                      twin_chk_s3[p] && twin_hit_s3[p] && !twin_partial_s3[p] |->
                      (pipe_fwd_data_s3[p*64+:64] & twin_mask_s3[p]) == twin_data_s3[p])
-    else $error("pipe %0d forwarded %h, the youngest older store holds %h", p, pipe_fwd_data_s3[p*64+:64],
-                twin_data_s3[p]);
+    else $error("pipe %0d forwarded %h, the youngest older store holds %h", p,
+                $sampled(pipe_fwd_data_s3[p*64+:64]), $sampled(twin_data_s3[p]));
   end
 
 endmodule

@@ -417,11 +417,16 @@ module lw_mshr_checker #(
 
   a_twin_target_answered_once :
   assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> twin_late_ok)
-  else $error("lw_mshr: late answer for thread %0d lq %0d that no target waits for", late_thread, late_lq_idx);
+  else
+    $error(
+        "lw_mshr: late answer for thread %0d lq %0d that no target waits for",
+        $sampled(late_thread),
+        $sampled(late_lq_idx)
+    );
 
   a_twin_target_before_gack :
   assert property (@(posedge clk) disable iff (!rst_n) !twin_gack_early)
-  else $error("lw_mshr: GrantAck for line %h while a target of it waits", gack_addr[PA_W-1:6]);
+  else $error("lw_mshr: GrantAck for line %h while a target of it waits", $sampled(gack_addr[PA_W-1:6]));
 
   a_twin_target_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !twin_over_bound)
@@ -452,7 +457,7 @@ module lw_mshr_checker #(
 
   a_twin_floor_store :
   assert property (@(posedge clk) disable iff (!rst_n) twin_sm_below |-> sm_req_ready)
-  else $error("lw_mshr: store miss of thread %0d refused below its floor", sm_req_thread);
+  else $error("lw_mshr: store miss of thread %0d refused below its floor", $sampled(sm_req_thread));
 
 endmodule
 

@@ -111,7 +111,7 @@ module lw_pipe_checker #(
 
   a_twin_latency :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == twin_live[4])
-  else $error("response valid %0b, but the issue four cycles before says %0b", rsp_valid, twin_live[4]);
+  else $error("response valid %0b, but the issue four cycles before says %0b", $sampled(rsp_valid), $sampled(twin_live[4]));
 
   a_twin_latency_load :
   assert property (@(posedge clk) disable iff (!rst_n)
