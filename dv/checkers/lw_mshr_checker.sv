@@ -335,7 +335,10 @@ module lw_mshr_checker #(
   logic [  2*LINE_W-1:0] twin_s4_line;
   logic [ TWIN_TAGS-1:0] twin_pending;
   logic [ TWIN_TAGS-1:0] twin_seen;
-  logic [ TWIN_TAGS-1:0] twin_credit;
+  int                    twin_credit          [TWIN_TAGS];
+  logic [FILL_BUFFERS-1:0] twin_fb_done;
+  logic [FILL_BUFFERS-1:0] twin_fb_done_q;
+  logic                  twin_hold_q;
   logic [     ROB_W-1:0] twin_rob             [TWIN_TAGS];
   logic [    LINE_W-1:0] twin_line            [TWIN_TAGS];
   int                    twin_wait            [TWIN_TAGS];
@@ -350,17 +353,25 @@ module lw_mshr_checker #(
     return int'({thread, lq});
   endfunction
 
+  // A fill completes in this cycle when its buffer shows both beats, or a Grant, for the first time.
+  function automatic logic twin_first(logic [LINE_W-1:0] line);
+    for (int f = 0; f < FILL_BUFFERS; f++)
+      if (twin_fb_done[f] && !twin_fb_done_q[f] && fb_line[f*LINE_W+:LINE_W] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
   always_comb begin
     twin_gack_early = 1'b0;
     twin_over_bound = 1'b0;
     twin_stale_slot = 1'b0;
     twin_in_s4 = '0;
+    for (int f = 0; f < FILL_BUFFERS; f++) twin_fb_done[f] = fb_valid[f] && (fb_present[2*f+:2] == 2'b11 || fb_nodata[f]);
     for (int p = 0; p < 2; p++)
       if (twin_s4_valid[p]) twin_in_s4[twin_tag(twin_s4_thread[p], twin_s4_lq[p*LQ_IDX_W+:LQ_IDX_W])] = 1'b1;
     for (int g = 0; g < TWIN_TAGS; g++) begin
       twin_filled[g] = twin_pending[g] && line_filled(twin_line[g]);
       if (twin_pending[g] && gack_valid && gack_addr[PA_W-1:6] == twin_line[g]) twin_gack_early = 1'b1;
-      if (twin_seen[g] && twin_wait[g] > ANSWER_BOUND + int'(twin_credit[g])) twin_over_bound = 1'b1;
+      if (twin_seen[g] && twin_wait[g] > ANSWER_BOUND + twin_credit[g]) twin_over_bound = 1'b1;
     end
     for (int m = 0; m < MSHRS * TARGETS; m++)
       if (mshr_open[m/TARGETS] && mshr_tlive[m] &&
@@ -378,10 +389,14 @@ module lw_mshr_checker #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      twin_s4_valid <= 2'b00;
-      twin_pending  <= '0;
-      twin_seen     <= '0;
+      twin_s4_valid  <= 2'b00;
+      twin_pending   <= '0;
+      twin_seen      <= '0;
+      twin_fb_done_q <= '0;
+      twin_hold_q    <= 1'b0;
     end else begin
+      twin_fb_done_q <= twin_fb_done;
+      twin_hold_q    <= late_hold;
       twin_s4_valid  <= req_valid_s3;
       twin_s4_thread <= req_thread_s3;
       twin_s4_lq     <= req_lq_idx_s3;
@@ -391,9 +406,13 @@ module lw_mshr_checker #(
         twin_s4_dead[p] <= flush_valid && flush_thread == req_thread_s3[p] &&
                            younger_or_same(req_rob_s3[p*ROB_W+:ROB_W], flush_rob);
       // A cycle in which late_hold gives the next port cycle to an atomic is not counted. The
-      // slot is live in the target's S4 cycle, so a hold then, with the fill complete, adds one.
-      for (int g = 0; g < TWIN_TAGS; g++)
+      // bound runs from the cycle of the last beat, one before the buffer shows the fill
+      // complete, and the slot is live in the target's S4 cycle. A hold in either cycle lies
+      // before the count starts, so it adds one.
+      for (int g = 0; g < TWIN_TAGS; g++) begin
         if (twin_filled[g] && !late_hold) twin_wait[g] <= twin_wait[g] + 1;
+        if (twin_pending[g] && twin_hold_q && twin_first(twin_line[g])) twin_credit[g] <= twin_credit[g] + 1;
+      end
       if (late_valid) twin_pending[twin_tag(late_thread, late_lq_idx)] <= 1'b0;
       if (flush_valid)
         for (int i = 0; i < (1 << LQ_IDX_W); i++)
@@ -406,7 +425,8 @@ module lw_mshr_checker #(
               younger_or_same(twin_s4_rob[p*ROB_W+:ROB_W], flush_rob))) begin
           twin_pending[g] <= 1'b1;
           twin_seen[g]    <= 1'b1;
-          twin_credit[g]  <= late_hold && line_filled(twin_s4_line[p*LINE_W+:LINE_W]);
+          twin_credit[g]  <= int'(late_hold && line_filled(twin_s4_line[p*LINE_W+:LINE_W])) +
+                             int'(twin_hold_q && twin_first(twin_s4_line[p*LINE_W+:LINE_W]));
           twin_rob[g]     <= twin_s4_rob[p*ROB_W+:ROB_W];
           twin_line[g]    <= twin_s4_line[p*LINE_W+:LINE_W];
           twin_wait[g]    <= 0;
