@@ -59,28 +59,28 @@ Results
 All proofs use ``smtbmc`` with Bitwuzla, except ``pipe_latency``, which is closed by
 k-induction with Yices. A bounded proof covers the stated number of steps from reset. The
 times below are from one run of ``make formal`` with ``FORMAL_JOBS=3`` on the final
-commit, beside other work on the 8-core machine (load average near 30), and the whole
-target took 6 minutes 4 seconds. A proof listed as a known issue is reported as KNOWN,
+wrappers and RTL, beside other work on the 8-core machine (load average near 30), and the whole
+target took 5 minutes 18 seconds. A proof listed as a known issue is reported as KNOWN,
 and the target still passes.
 
 ================ ============ ============================================= ============== ====== =====
 Proof            Unit         Property                                      Mode, depth    Result Time
 ================ ============ ============================================= ============== ====== =====
-mshr_unique      lw_mshr      no two valid MSHRs hold one line              BMC, 24        pass   105 s
-mshr_target      lw_mshr      each merged target is answered at most once,  BMC, 12        pass   144 s
+mshr_unique      lw_mshr      no two valid MSHRs hold one line              BMC, 24        pass   86 s
+mshr_target      lw_mshr      each merged target is answered at most once,  BMC, 12        pass   107 s
                               and never left unanswered at its GrantAck
-mshr_bound       lw_mshr      a target is answered within 4 cycles of its   BMC, 14        fail   168 s
+mshr_bound       lw_mshr      a target is answered within 4 cycles of its   BMC, 14        fail   153 s
                               completed fill, plus one per atomic hold, and
                               a flush that cancels it frees its slot at the
                               same edge
-mshr_floor       lw_mshr      a load below the floor is never refused       BMC, 22        pass   72 s
-mshr_floor_store lw_mshr      a store miss below the floor is never refused BMC, 22        pass   86 s
-lsq_forward      lw_lsq       forwarding hit and partial match the youngest BMC, 10        pass   89 s
+mshr_floor       lw_mshr      a load below the floor is never refused       BMC, 22        pass   64 s
+mshr_floor_store lw_mshr      a store miss below the floor is never refused BMC, 22        pass   68 s
+lsq_forward      lw_lsq       forwarding hit and partial match the youngest BMC, 10        pass   79 s
                               older overlapping store
-lsq_value        lw_lsq       forwarded bytes are that store's bytes        BMC, 9         pass   91 s
-csb_once         lw_csb       a committed byte is written exactly once and  BMC, 15        pass   90 s
+lsq_value        lw_lsq       forwarded bytes are that store's bytes        BMC, 9         pass   103 s
+csb_once         lw_csb       a committed byte is written exactly once and  BMC, 15        pass   76 s
                               held until then
-csb_value        lw_csb       the held and written byte is the last         BMC, 8         pass   134 s
+csb_value        lw_csb       the held and written byte is the last         BMC, 8         pass   127 s
                               committed value
 pipe_latency     lw_load_pipe response exactly 4 cycles after issue unless  k-induction, 8 proven 1 s
                               flushed
