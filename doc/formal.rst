@@ -298,9 +298,9 @@ Failures
 ``mshr_bound`` fails at step 12 since ``late_hold`` is free. In the shortest trace a target
 of thread 0 sits in slot 1 of fill buffer 0, behind one other target there. Its fill
 completes at step 6, and ``late_hold`` is high in that cycle, so no answer is chosen and
-the rotation still starts at fill buffer 1. A target that joined fill buffer 1 at step 7
-is then answered before ours, and ours leaves on the late port at step 11, after five
-counted cycles against a bound of four. One hold thus costs two cycles, where the
+the rotation still starts at fill buffer 1. A target whose slot in fill buffer 1 is live
+from step 8 is then answered before ours, and ours leaves on the late port at step 11,
+after five counted cycles against a bound of four. One hold thus costs two cycles, where the
 microarchitecture description allows one. With the bound raised to 5 the proof passes at
 depth 14, and with ``late_hold`` held low it passes as before, so the ghost is not the
 cause. We have not changed the RTL. The proof is listed as ``formal_mshr_bound`` in the
