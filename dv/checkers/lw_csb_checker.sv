@@ -227,14 +227,24 @@ module lw_csb_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
 
   // PINS, VICTIMS AND LOCKS
+  // The pin lookups are signals, not calls in the property, because a function that reads
+  // module variables sees their values after the edge in the four-state simulator.
+  logic wr_pinned;
+  logic rd_pinned;
+  logic stw_pinned;
+
+  assign wr_pinned  = pinned(bg_wr_set, bg_wr_way);
+  assign rd_pinned  = pinned(bg_rd_set, bg_rd_way);
+  assign stw_pinned = pinned(stw_set, stw_way);
+
   a_write_under_pin :
-  assert property (@(posedge clk) disable iff (!rst_n) bg_wr_req |-> pinned(bg_wr_set, bg_wr_way));
+  assert property (@(posedge clk) disable iff (!rst_n) bg_wr_req |-> wr_pinned);
 
   a_read_under_pin :
-  assert property (@(posedge clk) disable iff (!rst_n) bg_rd_req |-> pinned(bg_rd_set, bg_rd_way));
+  assert property (@(posedge clk) disable iff (!rst_n) bg_rd_req |-> rd_pinned);
 
   a_stw_under_pin :
-  assert property (@(posedge clk) disable iff (!rst_n) stw_valid |-> pinned(stw_set, stw_way));
+  assert property (@(posedge clk) disable iff (!rst_n) stw_valid |-> stw_pinned);
 
   a_take_not_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -372,14 +382,6 @@ module lw_csb_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
                   d2_valid && inv_valid && inv_set == d2_set && inv_way == d2_way);
 
-  // COVER POINTS
-  drain_parked_miss : cover property (@(posedge clk) disable iff (!rst_n) u_drain.park_vec != '0);
-  drain_second_entry :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  cmt_valid && cmt_ready && !cmt_hit_any && lw_csb.cmt_hit_closed);
-  drain_read_modify_write :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  u_drain.d2_take && (u_drain.d2_touch & ~u_drain.d2_full) != 8'd0);
   // FORMAL TWINS
   // The csb_once and csb_value proofs for every byte. A byte is named by thread, line and
   // offset. Each commit that covers it owes one write unless it merges into an entry that
@@ -494,6 +496,16 @@ module lw_csb_checker #(
   a_twin_held_value :
   assert property (@(posedge clk) disable iff (!rst_n) !twin_value_wrong_q)
   else $error("CSB entry holds a byte other than the last committed value");
+
+  // COVER POINTS
+  drain_parked_miss : cover property (@(posedge clk) disable iff (!rst_n) u_drain.park_vec != '0);
+  drain_second_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  cmt_valid && cmt_ready && !cmt_hit_any && lw_csb.cmt_hit_closed);
+  drain_read_modify_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  u_drain.d2_take && (u_drain.d2_touch & ~u_drain.d2_full) != 8'd0);
+
 
 endmodule
 

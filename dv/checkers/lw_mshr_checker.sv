@@ -308,124 +308,6 @@ module lw_mshr_checker #(
         vic_req_valid && fb_hold[f] && fb_src[f] == vic_req_mshr |=> !fb_hold[f]);
   end
 
-  // COVER POINTS
-  // The refusal reasons repeat the allocation policy, and port 1 counts port 0's allocation of
-  // the same cycle as the policy does. Because every MSHR that is not free is held by a thread,
-  // the free entries left to a thread at its cap are exactly the other thread's floor reserve.
-  // A refusal at the floor is therefore taken as one of a thread that holds exactly its floor.
-  logic [1:0] cov_alloc;
-  logic [1:0] cov_merge;
-  logic [1:0] cov_targets_full;
-  logic [1:0] cov_refuse_floor;
-  logic [1:0] cov_refuse_cap;
-  logic [1:0] cov_refuse_fair;
-  logic       cov_fb_beat_present;
-  logic       cov_fb_beat_missing;
-  logic       cov_merge_last_beat;
-  logic       cov_data_last_write;
-
-  // The last beat reaches the array one cycle after it is taken, and from then on a load of it
-  // is answered from the fill buffer. A merge can therefore meet the last beat only in the cycle
-  // the beat is taken, and the cycle of its array write is covered by the data answer.
-  localparam FB_IDX_W = (FILL_BUFFERS > 1) ? $clog2(FILL_BUFFERS) : 1;
-
-  function automatic logic last_beat_write(logic [FB_IDX_W-1:0] f);
-    return u_fill.bg_req && u_fill.bg_sel == f && u_fill.present[f] == 2'b11 &&
-           (lw_mshr.bg_gnt & u_fill.bg_mask) != 8'd0;
-  endfunction
-
-  always_comb begin
-    logic [CNT_W-1:0] free_now;
-    logic [CNT_W-1:0] free_left;
-    logic [CNT_W-1:0] mine;
-    logic [CNT_W-1:0] other;
-    logic [CNT_W-1:0] need;
-    logic [LINE_W-1:0] line;
-    logic             t;
-    logic             holder;
-    logic             holder_nodata;
-    logic             refused;
-
-    cov_alloc = 2'b00;
-    cov_merge = 2'b00;
-    cov_targets_full = 2'b00;
-    cov_refuse_floor = 2'b00;
-    cov_refuse_cap = 2'b00;
-    cov_refuse_fair = 2'b00;
-    cov_fb_beat_present = 1'b0;
-    cov_fb_beat_missing = 1'b0;
-    cov_merge_last_beat = 1'b0;
-    cov_data_last_write = 1'b0;
-    free_now = '0;
-    for (int m = 0; m < MSHRS; m++) free_now = free_now + CNT_W'(u_alloc.mshr_free[m]);
-
-    for (int p = 0; p < 2; p++) begin
-      t = req_thread_s3[p];
-      line = req_pa_s3[p*PA_W+6+:LINE_W];
-      holder = 1'b0;
-      holder_nodata = 1'b0;
-      for (int m = 0; m < MSHRS; m++)
-        if (mshr_open[m] && mshr_line[m*LINE_W+:LINE_W] == line) holder = 1'b1;
-      for (int f = 0; f < FILL_BUFFERS; f++)
-        if (fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == line) begin
-          holder = 1'b1;
-          holder_nodata = fb_nodata[f];
-        end
-      if (p == 1 && u_alloc.al_valid[0] && req_pa_s3[6+:LINE_W] == line) holder = 1'b1;
-
-      mine = occ[t*CNT_W+:CNT_W];
-      other = occ[!t*CNT_W+:CNT_W];
-      free_left = free_now;
-      if (p == 1 && u_alloc.al_valid[0]) begin
-        if (u_alloc.al_thread[0] == t) mine = mine + 1'b1;
-        else other = other + 1'b1;
-        free_left = free_left - 1'b1;
-      end
-      need = (floor_eff > other) ? floor_eff - other : '0;
-      refused = req_valid_s3[p] && req_alloc_s3[p] && u_alloc.kind[p] == MK_REFUSED;
-
-      if (u_alloc.al_valid[p]) cov_alloc[u_alloc.al_thread[p]] = 1'b1;
-      if (u_alloc.tw_valid[p] && !u_alloc.al_valid[p]) cov_merge[t] = 1'b1;
-      if (refused && holder && !holder_nodata) cov_targets_full[t] = 1'b1;
-      if (refused && !holder) begin
-        if (mine == floor_eff) cov_refuse_floor[t] = 1'b1;
-        else if (free_left != '0 && mine >= CNT_W'(MSHRS) - floor_eff) cov_refuse_cap[t] = 1'b1;
-        else if (free_left > need && u_alloc.refused_recent[!t] && mine >= CNT_W'(MSHRS / 2))
-          cov_refuse_fair[t] = 1'b1;
-      end
-
-      if (u_alloc.hit_data[p]) cov_fb_beat_present = 1'b1;
-      if (u_alloc.tw_valid[p] && u_alloc.tw_fb[p]) cov_fb_beat_missing = 1'b1;
-      if (lw_mshr.twf_valid[p] && lw_mshr.bw_valid &&
-          lw_mshr.twf_idx[p*FB_IDX_W+:FB_IDX_W] == lw_mshr.bw_fb)
-        cov_merge_last_beat = 1'b1;
-      for (int f = 0; f < FILL_BUFFERS; f++)
-        if (u_alloc.hit_data[p] && fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == line &&
-            last_beat_write(FB_IDX_W'(f)))
-          cov_data_last_write = 1'b1;
-    end
-    if (u_alloc.sm_al_valid) cov_alloc[lw_mshr.sm_req_thread] = 1'b1;
-  end
-
-  // Lines that lost a thread 1 target to a flush, until their fill installs
-  bit   flushed_line[longint];
-  logic cov_flush_fill;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flushed_line.delete();
-      cov_flush_fill <= 1'b0;
-    end else begin
-      cov_flush_fill <= inst_valid && flushed_line.exists(longint'({inst_tag, inst_set}));
-      if (inst_valid) flushed_line.delete(longint'({inst_tag, inst_set}));
-      if (flush_valid && flush_thread) begin
-        for (int m = 0; m < MSHRS * TARGETS; m++)
-          if (mshr_open[m/TARGETS] && mshr_tlive[m] && mshr_tdata[m][0] &&
-              younger_or_same(mshr_tdata[m][ROB_LSB+:ROB_W], flush_rob))
-            flushed_line[longint'(mshr_line[(m/TARGETS)*LINE_W+:LINE_W])] = 1'b1;
-        for (int f = 0; f < FILL_BUFFERS * TARGETS; f++)
-          if (fb_valid[f/TARGETS] && fb_tlive[f/TARGETS][f%TARGETS] && fb_tdata[f][0] &&
-              younger_or_same(fb_tdata[f][ROB_LSB+:ROB_W], flush_rob))
-            flushed_line[longint'(fb_line[(f/TARGETS)*LINE_W+:LINE_W])] = 1'b1;
   // FORMAL TWINS
   // The properties of the MSHR proofs, for every target and line at the bound size.
   logic twin_dup_line;
@@ -553,23 +435,6 @@ module lw_mshr_checker #(
     end
   end
 
-  mshr_alloc_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_alloc[0]);
-  mshr_alloc_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_alloc[1]);
-  mshr_merge_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_merge[0]);
-  mshr_merge_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_merge[1]);
-  mshr_targets_full_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_targets_full[0]);
-  mshr_targets_full_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_targets_full[1]);
-  mshr_refuse_floor_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_floor[0]);
-  mshr_refuse_floor_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_floor[1]);
-  mshr_refuse_cap_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_cap[0]);
-  mshr_refuse_cap_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_cap[1]);
-  mshr_refuse_fair_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_fair[0]);
-  mshr_refuse_fair_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_fair[1]);
-  load_fb_beat_present : cover property (@(posedge clk) disable iff (!rst_n) cov_fb_beat_present);
-  load_fb_beat_missing : cover property (@(posedge clk) disable iff (!rst_n) cov_fb_beat_missing);
-  merge_on_last_beat : cover property (@(posedge clk) disable iff (!rst_n) cov_merge_last_beat);
-  data_on_last_write : cover property (@(posedge clk) disable iff (!rst_n) cov_data_last_write);
-  flush_t1_fill_done : cover property (@(posedge clk) disable iff (!rst_n) cov_flush_fill);
   a_twin_target_answered_once :
   assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> twin_late_ok)
   else
@@ -613,6 +478,147 @@ module lw_mshr_checker #(
   a_twin_floor_store :
   assert property (@(posedge clk) disable iff (!rst_n) twin_sm_below |-> sm_req_ready)
   else $error("lw_mshr: store miss of thread %0d refused below its floor", $sampled(sm_req_thread));
+
+  // COVER POINTS
+  // The refusal reasons repeat the allocation policy, and port 1 counts port 0's allocation of
+  // the same cycle as the policy does. Because every MSHR that is not free is held by a thread,
+  // the free entries left to a thread at its cap are exactly the other thread's floor reserve.
+  // A refusal at the floor is therefore taken as one of a thread that holds exactly its floor.
+  logic [1:0] cov_alloc;
+  logic [1:0] cov_merge;
+  logic [1:0] cov_targets_full;
+  logic [1:0] cov_refuse_floor;
+  logic [1:0] cov_refuse_cap;
+  logic [1:0] cov_refuse_fair;
+  logic       cov_fb_beat_present;
+  logic       cov_fb_beat_missing;
+  logic       cov_merge_last_beat;
+  logic       cov_data_last_write;
+
+  // The last beat reaches the array one cycle after it is taken, and from then on a load of it
+  // is answered from the fill buffer. A merge can therefore meet the last beat only in the cycle
+  // the beat is taken, and the cycle of its array write is covered by the data answer.
+  localparam FB_IDX_W = (FILL_BUFFERS > 1) ? $clog2(FILL_BUFFERS) : 1;
+
+  function automatic logic last_beat_write(logic [FB_IDX_W-1:0] f);
+    return u_fill.bg_req && u_fill.bg_sel == f && u_fill.present[f] == 2'b11 &&
+           (lw_mshr.bg_gnt & u_fill.bg_mask) != 8'd0;
+  endfunction
+
+  always_comb begin
+    logic [CNT_W-1:0] free_now;
+    logic [CNT_W-1:0] free_left;
+    logic [CNT_W-1:0] mine;
+    logic [CNT_W-1:0] other;
+    logic [CNT_W-1:0] need;
+    logic [LINE_W-1:0] line;
+    logic             t;
+    logic             holder;
+    logic             holder_nodata;
+    logic             refused;
+
+    cov_alloc = 2'b00;
+    cov_merge = 2'b00;
+    cov_targets_full = 2'b00;
+    cov_refuse_floor = 2'b00;
+    cov_refuse_cap = 2'b00;
+    cov_refuse_fair = 2'b00;
+    cov_fb_beat_present = 1'b0;
+    cov_fb_beat_missing = 1'b0;
+    cov_merge_last_beat = 1'b0;
+    cov_data_last_write = 1'b0;
+    free_now = '0;
+    for (int m = 0; m < MSHRS; m++) free_now = free_now + CNT_W'(u_alloc.mshr_free[m]);
+
+    for (int p = 0; p < 2; p++) begin
+      t = req_thread_s3[p];
+      line = req_pa_s3[p*PA_W+6+:LINE_W];
+      holder = 1'b0;
+      holder_nodata = 1'b0;
+      for (int m = 0; m < MSHRS; m++)
+        if (mshr_open[m] && mshr_line[m*LINE_W+:LINE_W] == line) holder = 1'b1;
+      for (int f = 0; f < FILL_BUFFERS; f++)
+        if (fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == line) begin
+          holder = 1'b1;
+          holder_nodata = fb_nodata[f];
+        end
+      if (p == 1 && u_alloc.al_valid[0] && req_pa_s3[6+:LINE_W] == line) holder = 1'b1;
+
+      mine = occ[t*CNT_W+:CNT_W];
+      other = occ[!t*CNT_W+:CNT_W];
+      free_left = free_now;
+      if (p == 1 && u_alloc.al_valid[0]) begin
+        if (u_alloc.al_thread[0] == t) mine = mine + 1'b1;
+        else other = other + 1'b1;
+        free_left = free_left - 1'b1;
+      end
+      need = (floor_eff > other) ? floor_eff - other : '0;
+      refused = req_valid_s3[p] && req_alloc_s3[p] && u_alloc.kind[p] == MK_REFUSED;
+
+      if (u_alloc.al_valid[p]) cov_alloc[u_alloc.al_thread[p]] = 1'b1;
+      if (u_alloc.tw_valid[p] && !u_alloc.al_valid[p]) cov_merge[t] = 1'b1;
+      if (refused && holder && !holder_nodata) cov_targets_full[t] = 1'b1;
+      if (refused && !holder) begin
+        if (mine == floor_eff) cov_refuse_floor[t] = 1'b1;
+        else if (free_left != '0 && mine >= CNT_W'(MSHRS) - floor_eff) cov_refuse_cap[t] = 1'b1;
+        else if (free_left > need && u_alloc.refused_recent[!t] && mine >= CNT_W'(MSHRS / 2))
+          cov_refuse_fair[t] = 1'b1;
+      end
+
+      if (u_alloc.hit_data[p]) cov_fb_beat_present = 1'b1;
+      if (u_alloc.tw_valid[p] && u_alloc.tw_fb[p]) cov_fb_beat_missing = 1'b1;
+      if (lw_mshr.twf_valid[p] && lw_mshr.bw_valid &&
+          lw_mshr.twf_idx[p*FB_IDX_W+:FB_IDX_W] == lw_mshr.bw_fb)
+        cov_merge_last_beat = 1'b1;
+      for (int f = 0; f < FILL_BUFFERS; f++)
+        if (u_alloc.hit_data[p] && fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == line &&
+            last_beat_write(FB_IDX_W'(f)))
+          cov_data_last_write = 1'b1;
+    end
+    if (u_alloc.sm_al_valid) cov_alloc[lw_mshr.sm_req_thread] = 1'b1;
+  end
+
+  // Lines that lost a thread 1 target to a flush, until their fill installs
+  bit   flushed_line[longint];
+  logic cov_flush_fill;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_line.delete();
+      cov_flush_fill <= 1'b0;
+    end else begin
+      cov_flush_fill <= inst_valid && flushed_line.exists(longint'({inst_tag, inst_set}));
+      if (inst_valid) flushed_line.delete(longint'({inst_tag, inst_set}));
+      if (flush_valid && flush_thread) begin
+        for (int m = 0; m < MSHRS * TARGETS; m++)
+          if (mshr_open[m/TARGETS] && mshr_tlive[m] && mshr_tdata[m][0] &&
+              younger_or_same(mshr_tdata[m][ROB_LSB+:ROB_W], flush_rob))
+            flushed_line[longint'(mshr_line[(m/TARGETS)*LINE_W+:LINE_W])] = 1'b1;
+        for (int f = 0; f < FILL_BUFFERS * TARGETS; f++)
+          if (fb_valid[f/TARGETS] && fb_tlive[f/TARGETS][f%TARGETS] && fb_tdata[f][0] &&
+              younger_or_same(fb_tdata[f][ROB_LSB+:ROB_W], flush_rob))
+            flushed_line[longint'(fb_line[(f/TARGETS)*LINE_W+:LINE_W])] = 1'b1;
+      end
+    end
+  end
+
+  mshr_alloc_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_alloc[0]);
+  mshr_alloc_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_alloc[1]);
+  mshr_merge_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_merge[0]);
+  mshr_merge_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_merge[1]);
+  mshr_targets_full_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_targets_full[0]);
+  mshr_targets_full_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_targets_full[1]);
+  mshr_refuse_floor_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_floor[0]);
+  mshr_refuse_floor_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_floor[1]);
+  mshr_refuse_cap_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_cap[0]);
+  mshr_refuse_cap_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_cap[1]);
+  mshr_refuse_fair_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_fair[0]);
+  mshr_refuse_fair_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_fair[1]);
+  load_fb_beat_present : cover property (@(posedge clk) disable iff (!rst_n) cov_fb_beat_present);
+  load_fb_beat_missing : cover property (@(posedge clk) disable iff (!rst_n) cov_fb_beat_missing);
+  merge_on_last_beat : cover property (@(posedge clk) disable iff (!rst_n) cov_merge_last_beat);
+  data_on_last_write : cover property (@(posedge clk) disable iff (!rst_n) cov_data_last_write);
+  flush_t1_fill_done : cover property (@(posedge clk) disable iff (!rst_n) cov_flush_fill);
+
 
 endmodule
 
