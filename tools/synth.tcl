@@ -56,5 +56,5 @@ synthesize
 # REPORTS
 report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
-report_checks -path_count 10 > $out_dir/synth_paths.rpt
+report_checks -path_count 3000 > $out_dir/synth_paths.rpt
 write_netlist -flat -paths $out_dir/lw_top.v

@@ -8,6 +8,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 PATH_COUNT = 10
+WIRE_GROUP_COUNT = 15
 MACRO = "fakeram_256x64"
 FLOP_PREFIX = "DFF"
 
@@ -140,6 +141,43 @@ def worst_paths(folder, corner):
     return paths[:PATH_COUNT]
 
 
+# Endpoints of synth_paths.rpt are bits of a few wide registers, so they are grouped by
+# start and end register with the bit index and the cell suffix taken off.
+def register_name(pin):
+    name = pin.rsplit("/", 1)[0] if "/" in pin else pin
+    name = re.sub(r"\$_[A-Za-z0-9_]+$", "", name)
+    return re.sub(r"\[[0-9]+\]", "[]", name)
+
+
+def wire_groups(folder):
+    path, lines = read(folder, "synth_paths.rpt")
+    groups = {}
+    end = None
+    endpoints = 0
+    for line in lines:
+        match = re.match(r"Endpoint (\S+), slack (-?[0-9.]+)$", line.strip())
+        if match:
+            if end is not None:
+                raise ReportError(f"{path}: endpoint without a startpoint before '{line.strip()}'")
+            end, slack = match.group(1), float(match.group(2))
+            continue
+        match = re.match(r"Startpoint (\S+), ", line.strip())
+        if match:
+            if end is None:
+                raise ReportError(f"{path}: startpoint without an endpoint '{line.strip()}'")
+            key = (register_name(match.group(1).rstrip(",")), register_name(end))
+            worst, count = groups.get(key, (slack, 0))
+            groups[key] = (min(worst, slack), count + 1)
+            endpoints += 1
+            end = None
+    if end is not None:
+        raise ReportError(f"{path}: last endpoint has no startpoint")
+    if not groups:
+        raise ReportError(f"{path}: no paths found")
+    rows = sorted(((worst, count, start, stop) for (start, stop), (worst, count) in groups.items()))
+    return endpoints, rows
+
+
 def main():
     if len(sys.argv) != 2:
         print("usage: synth_report.py BUILD_FOLDER", file=sys.stderr)
@@ -154,6 +192,7 @@ def main():
             corners[f"{corner} (no reset)"] = corner_slacks(folder, f"{corner}.noreset")
         paths = worst_paths(folder, "WC")
         paths_noreset = worst_paths(folder, "WC.noreset")
+        wire_endpoints, wire_rows = wire_groups(folder)
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
         return 1
@@ -181,6 +220,23 @@ def main():
         print(f"  {'slack':>9}  {'start unit':<12}{'end unit':<12}start -> end")
         for slack, start, end in rows:
             print(f"  {slack:>9.1f}  {unit_of(start):<12}{unit_of(end):<12}{start.split()[0]} -> {end.split()[0]}")
+    print()
+    print(f"Worst {min(WIRE_GROUP_COUNT, len(wire_rows))} register groups of the synthesis estimate with wires"
+          f" ({wire_endpoints} worst endpoints read)")
+    print(f"  {'slack':>9}  {'ends':>5}  start -> end")
+    for worst, count, start, stop in wire_rows[:WIRE_GROUP_COUNT]:
+        print(f"  {worst:>9.1f}  {count:>5}  {start} -> {stop}")
+    by_start = {}
+    for worst, count, start, stop in wire_rows:
+        if start not in by_start:
+            by_start[start] = [worst, 0, stop]
+        by_start[start][1] += count
+    print()
+    print(f"Worst {min(WIRE_GROUP_COUNT, len(by_start))} start registers of the same endpoints,"
+          " each with its worst end")
+    print(f"  {'slack':>9}  {'ends':>5}  start -> end")
+    for start, (worst, count, stop) in list(by_start.items())[:WIRE_GROUP_COUNT]:
+        print(f"  {worst:>9.1f}  {count:>5}  {start} -> {stop}")
     print()
     print("Cells by unit")
     for unit, count in sorted(by_unit.items(), key=lambda item: -item[1]):
