@@ -248,7 +248,12 @@ at most ``TARGETS - 1`` target slots of one MSHR.
 
 After allocation an MSHR asks ``lw_evict`` for a victim (``vic_req_*``, one request a
 cycle). ``vic_gnt`` answers in the same cycle with the way, or low when no way
-qualifies, and the MSHR asks again later. ``vic_settled_*`` follows when the victim's
+qualifies, and the MSHR asks again later. The MSHR that asks is chosen in the cycle
+before and registered with its set and thread, so that the victim choice starts from
+flops. The choice prefers, in this order, another waiting MSHR that may ask now, an
+MSHR allocated in that cycle, and a waiting MSHR that is held back by a fill buffer
+(its slot or its set). A new miss therefore asks in the cycle after its allocation, as
+before. In its own cycle the request is dropped if the MSHR no longer qualifies. ``vic_settled_*`` follows when the victim's
 data has been read out into the write-back buffer, or in the next cycle for a clean or
 invalid victim. An MSHR sends its acquire only after its victim is settled and no
 valid write-back buffer entry holds its line (``wbb_valid``, ``wbb_line``).

@@ -201,13 +201,31 @@ module lw_mshr_entry #(
   end
 
   // VICTIM REQUEST
+  // The MSHR that asks is chosen a cycle ahead and registered with its set, so that the victim
+  // choice starts from flops. The request is dropped if the MSHR does not qualify in its own
+  // cycle. The choice takes, other than the registered MSHR, a waiting MSHR that qualifies now,
+  // then an MSHR allocated in this cycle, then a waiting MSHR that is held back now. A new miss
+  // then still asks in the cycle after its allocation, and an MSHR whose slot or set is freed
+  // asks in the cycle it is freed when it is the only one waiting.
   reg     [MSHR_IDX_W-1:0] vic_ptr;
   reg     [     MSHRS-1:0] vic_want;
+  reg     [     MSHRS-1:0] vic_wait;
   reg                      vic_any;
   reg     [MSHR_IDX_W-1:0] vic_sel;
+  reg                      vic_sel_thread;
+  reg     [     SET_W-1:0] vic_sel_set;
+  reg                      vic_want_any;
+  reg     [MSHR_IDX_W-1:0] vic_want_sel;
+  reg                      vic_wait_any;
+  reg     [MSHR_IDX_W-1:0] vic_wait_sel;
+  reg                      vic_cand_valid;
+  reg     [MSHR_IDX_W-1:0] vic_cand;
+  reg                      vic_cand_thread;
+  reg     [     SET_W-1:0] vic_cand_set;
   integer                  scan;
   always @* begin
     for (i = 0; i < MSHRS; i = i + 1) begin
+      vic_wait[i] = state[i] == ST_VIC;
       vic_want[i] = state[i] == ST_VIC && !slot_busy[i];
       for (k = 0; k < MSHRS; k = k + 1) begin
         if (hidden[k] && slot_set[k*SET_W+:SET_W] == line[i][SET_W-1:0]) vic_want[i] = 1'b0;
@@ -216,21 +234,81 @@ module lw_mshr_entry #(
         if (fb_unshown[k] && fb_line[k*LINE_W+:SET_W] == line[i][SET_W-1:0]) vic_want[i] = 1'b0;
       end
     end
-    vic_any = 1'b0;
-    vic_sel = {MSHR_IDX_W{1'b0}};
+
+    // waiting MSHRs, round-robin
+    vic_want_any = 1'b0;
+    vic_want_sel = {MSHR_IDX_W{1'b0}};
+    vic_wait_any = 1'b0;
+    vic_wait_sel = {MSHR_IDX_W{1'b0}};
     for (i = MSHRS - 1; i >= 0; i = i - 1) begin
       scan = {{(32 - MSHR_IDX_W) {1'b0}}, vic_ptr} + i;
       if (scan >= MSHRS) scan = scan - MSHRS;
-      if (vic_want[scan[MSHR_IDX_W-1:0]]) begin
-        vic_any = 1'b1;
-        vic_sel = scan[MSHR_IDX_W-1:0];
+      if (!(vic_cand_valid && vic_cand == scan[MSHR_IDX_W-1:0])) begin
+        if (vic_want[scan[MSHR_IDX_W-1:0]]) begin
+          vic_want_any = 1'b1;
+          vic_want_sel = scan[MSHR_IDX_W-1:0];
+        end
+        if (vic_wait[scan[MSHR_IDX_W-1:0]]) begin
+          vic_wait_any = 1'b1;
+          vic_wait_sel = scan[MSHR_IDX_W-1:0];
+        end
       end
     end
+    vic_any = vic_want_any;
+    vic_sel = vic_want_sel;
+    vic_sel_thread = thread[vic_want_sel];
+    vic_sel_set = line[vic_want_sel][SET_W-1:0];
+
+    // new allocations, pipe 0, pipe 1, then a store miss
+    for (i = 0; i < 2; i = i + 1) begin
+      if (!vic_any && al_valid[i]) begin
+        vic_any = 1'b1;
+        vic_sel = al_idx[i*MSHR_IDX_W+:MSHR_IDX_W];
+        vic_sel_thread = al_thread[i];
+        vic_sel_set = al_pa[i*PA_W+6+:SET_W];
+      end
+    end
+    if (!vic_any && sm_al_valid && !sm_req_upgrade) begin
+      vic_any = 1'b1;
+      vic_sel = sm_al_idx;
+      vic_sel_thread = sm_req_thread;
+      vic_sel_set = sm_req_line[SET_W-1:0];
+    end
+
+    // held back now, then the registered one again
+    if (!vic_any && vic_wait_any) begin
+      vic_any = 1'b1;
+      vic_sel = vic_wait_sel;
+      vic_sel_thread = thread[vic_wait_sel];
+      vic_sel_set = line[vic_wait_sel][SET_W-1:0];
+    end
+    if (!vic_any && vic_cand_valid && vic_wait[vic_cand]) begin
+      vic_any = 1'b1;
+      vic_sel = vic_cand;
+      vic_sel_thread = vic_cand_thread;
+      vic_sel_set = vic_cand_set;
+    end
   end
-  assign vic_req_valid = vic_any;
-  assign vic_req_mshr = vic_sel;
-  assign vic_req_thread = thread[vic_sel];
-  assign vic_req_set = line[vic_sel][SET_W-1:0];
+  assign vic_req_valid = vic_cand_valid && vic_want[vic_cand];
+  assign vic_req_mshr = vic_cand;
+  assign vic_req_thread = vic_cand_thread;
+  assign vic_req_set = vic_cand_set;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_cand_valid <= 1'b0;
+      vic_cand <= {MSHR_IDX_W{1'b0}};
+      vic_cand_thread <= 1'b0;
+      vic_cand_set <= {SET_W{1'b0}};
+      vic_ptr <= {MSHR_IDX_W{1'b0}};
+    end else begin
+      vic_cand_valid <= vic_any;
+      vic_cand <= vic_sel;
+      vic_cand_thread <= vic_sel_thread;
+      vic_cand_set <= vic_sel_set;
+      if (vic_any) vic_ptr <= ({1'b0, vic_sel} == LAST_IDX) ? {MSHR_IDX_W{1'b0}} : vic_sel + 1'b1;
+    end
+  end
 
   // ACQUIRE CHOICE
   reg     [     MSHRS-1:0] acq_want;
@@ -314,7 +392,6 @@ module lw_mshr_entry #(
         st_valid[i] <= 1'b0;
         tlive[i] <= {TARGETS{1'b0}};
       end
-      vic_ptr <= {MSHR_IDX_W{1'b0}};
       acq_valid <= 1'b0;
       acq_last_thr <= 1'b0;
       gnt_mid <= 1'b0;
@@ -366,10 +443,9 @@ module lw_mshr_entry #(
 
       // victim
       if (vic_req_valid && vic_gnt) begin
-        state[vic_sel] <= ST_SETTLE;
-        way[vic_sel] <= vic_way;
-        way_ok[vic_sel] <= 1'b1;
-        vic_ptr <= ({1'b0, vic_sel} == LAST_IDX) ? {MSHR_IDX_W{1'b0}} : vic_sel + 1'b1;
+        state[vic_cand] <= ST_SETTLE;
+        way[vic_cand] <= vic_way;
+        way_ok[vic_cand] <= 1'b1;
       end
       if (vic_settled_valid && state[vic_settled_mshr] == ST_SETTLE)
         state[vic_settled_mshr] <= ST_READY;
