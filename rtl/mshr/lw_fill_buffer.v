@@ -278,11 +278,7 @@ module lw_fill_buffer #(
       buf_idx = buf_sum[FB_IDX_W-1:0];
       for (k = TARGETS - 1; k >= 0; k = k - 1) begin
         cand = tdata[buf_idx*TARGETS+k];
-        if (valid[buf_idx] && !nodata[buf_idx] && tlive[buf_idx][k] && beats_in(
-                cand, present[buf_idx]
-            ) && !(flush_valid && cand[0] == flush_thread && flushed(
-                cand[ROB_LSB+:ROB_W], flush_rob
-            ))) begin
+        if (valid[buf_idx] && !nodata[buf_idx] && tlive[buf_idx][k] && beats_in(cand, present[buf_idx])) begin
           ans_any  = 1'b1;
           ans_fb   = buf_idx;
           ans_slot = k[TGT_IDX_W-1:0];
@@ -291,6 +287,10 @@ module lw_fill_buffer #(
     end
     ans_tgt = tdata[ans_fb*TARGETS+ans_slot];
   end
+
+  // A flush of the chosen target only drops the answer. The choice ignores the flush, which
+  // arrives late from the core, and the flush clears the target like an answer would.
+  wire ans_flushed = flush_valid && ans_tgt[0] == flush_thread && flushed(ans_tgt[ROB_LSB+:ROB_W], flush_rob);
 
   // STORE FILL AND GRANTACK CHOICE
   reg                st_any;
@@ -449,7 +449,7 @@ module lw_fill_buffer #(
       end
 
       // late answer
-      late_valid <= ans_any && !late_hold;
+      late_valid <= ans_any && !late_hold && !ans_flushed;
       if (ans_any && !late_hold) begin
         ans_last <= ans_fb;
         tlive[ans_fb][ans_slot] <= 1'b0;
