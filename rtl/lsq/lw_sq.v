@@ -179,9 +179,12 @@ module lw_sq #(
   reg                 head0_committed;
   reg                 head1_valid;
   reg                 head1_committed;
-  reg [     PA_W-1:0] csb_pa;
-  reg [LW_SIZE_W-1:0] csb_size;
-  reg [         63:0] csb_data;
+  reg [     PA_W-1:0] head0_pa;
+  reg [LW_SIZE_W-1:0] head0_size;
+  reg [         63:0] head0_data;
+  reg [     PA_W-1:0] head1_pa;
+  reg [LW_SIZE_W-1:0] head1_size;
+  reg [         63:0] head1_data;
 
   wire [SQ_IDX_W:0] cmt_ent;
   wire cmt_in_half = {1'b0, cmt_st_sq_idx} < SQ_ENTRIES[SQ_IDX_W:0];
@@ -206,9 +209,12 @@ module lw_sq #(
     head0_committed = 1'b0;
     head1_valid     = 1'b0;
     head1_committed = 1'b0;
-    csb_pa          = {PA_W{1'b0}};
-    csb_size        = {LW_SIZE_W{1'b0}};
-    csb_data        = 64'd0;
+    head0_pa        = {PA_W{1'b0}};
+    head0_size      = {LW_SIZE_W{1'b0}};
+    head0_data      = 64'd0;
+    head1_pa        = {PA_W{1'b0}};
+    head1_size      = {LW_SIZE_W{1'b0}};
+    head1_data      = 64'd0;
     for (r = 0; r < ENTRIES; r = r + 1) begin
       if (rd_in_half && rd_ent == r[SQ_IDX_W:0]) begin
         rd_valid   = ent_valid[r];
@@ -227,15 +233,16 @@ module lw_sq #(
       if (head_ent0 == r[SQ_IDX_W:0]) begin
         head0_valid     = ent_valid[r];
         head0_committed = ent_committed[r];
+        head0_pa        = ent_pa[r];
+        head0_size      = ent_size[r];
+        head0_data      = ent_data[r];
       end
       if (head_ent1 == r[SQ_IDX_W:0]) begin
         head1_valid     = ent_valid[r];
         head1_committed = ent_committed[r];
-      end
-      if (csb_ent == r[SQ_IDX_W:0]) begin
-        csb_pa   = ent_pa[r];
-        csb_size = ent_size[r];
-        csb_data = ent_data[r];
+        head1_pa        = ent_pa[r];
+        head1_size      = ent_size[r];
+        head1_data      = ent_data[r];
       end
     end
   end
@@ -279,9 +286,11 @@ module lw_sq #(
 
   assign csb_cmt_valid  = |csb_cand;
   assign csb_cmt_thread = csb_sel;
-  assign csb_cmt_pa     = csb_pa;
-  assign csb_cmt_size   = csb_size;
-  assign csb_cmt_data   = csb_data;
+  // Both heads are read from their own registers and the thread is chosen last, so the
+  // choice is off the path from the head pointers to the store buffer's line search.
+  assign csb_cmt_pa     = csb_sel ? head1_pa : head0_pa;
+  assign csb_cmt_size   = csb_sel ? head1_size : head0_size;
+  assign csb_cmt_data   = csb_sel ? head1_data : head0_data;
 
   // ROOM FLAGS
   assign sq_free[0] = count_q[0] < SQ_ENTRIES[SQ_IDX_W:0];
