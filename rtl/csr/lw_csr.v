@@ -177,18 +177,34 @@ module lw_csr #(
   end
 
   // EVENT COUNTERS
+  // The events of a cycle are registered and added in the next cycle, so the wide adders start
+  // from flops. A counter's value is its register plus the registered events, which is the
+  // adder's output, and reads return that sum.
+  reg  [             1:0] event_inc_q[0:2*EVENTS-1];
+  reg  [2*EVENTS*CNT_BITS-1:0] event_sum;
+
+  always @* begin
+    for (count_i = 0; count_i < 2 * EVENTS; count_i = count_i + 1) begin
+      event_sum[count_i*CNT_BITS+:CNT_BITS] = event_cnt_q[count_i*CNT_BITS+:CNT_BITS] +
+                                              {{(CNT_BITS - 2) {1'b0}}, event_inc_q[count_i]};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_cnt_q <= {2 * EVENTS * CNT_BITS{1'b0}};
+      for (count_i = 0; count_i < 2 * EVENTS; count_i = count_i + 1) begin
+        event_inc_q[count_i] <= 2'd0;
+      end
     end else begin
       for (count_i = 0; count_i < 2 * EVENTS; count_i = count_i + 1) begin
+        event_inc_q[count_i] <= event_inc[count_i];
         // A write clears the counter, and events of that same cycle are counted after the clear.
         if (bus_write && hit_counter && (block_index >= LW_CNT_RPL_TLB) &&
             (block_slot == count_i[SLOT_W-1:0])) begin
-          event_cnt_q[count_i*CNT_BITS+:CNT_BITS] <= {{(CNT_BITS - 2) {1'b0}}, event_inc[count_i]};
+          event_cnt_q[count_i*CNT_BITS+:CNT_BITS] <= {CNT_BITS{1'b0}};
         end else begin
-          event_cnt_q[count_i*CNT_BITS+:CNT_BITS] <= event_cnt_q[count_i*CNT_BITS+:CNT_BITS] +
-                                               {{(CNT_BITS - 2) {1'b0}}, event_inc[count_i]};
+          event_cnt_q[count_i*CNT_BITS+:CNT_BITS] <= event_sum[count_i*CNT_BITS+:CNT_BITS];
         end
       end
     end
@@ -225,7 +241,7 @@ module lw_csr #(
           read_value = 64'h0;
           for (read_i = 0; read_i < 2 * EVENTS; read_i = read_i + 1) begin
             if (block_slot == read_i[SLOT_W-1:0]) begin
-              read_value = event_cnt_q[read_i*CNT_BITS+:CNT_BITS];
+              read_value = event_sum[read_i*CNT_BITS+:CNT_BITS];
             end
           end
         end
