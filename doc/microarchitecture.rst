@@ -221,6 +221,11 @@ a row. The atomic client is outside this order. It gets its macro in every cycle
 asks, and the turn state of the others is left as it was. It asks twice per atomic
 (read and write of one word), so a lock never waits on the banks.
 
+The load requests reach the arbiters last in the cycle, after the DTLB answer and the tag
+compare. Each arbiter therefore makes its pick for all four values of the two load
+requests from the background requests and its turn state, and the load requests select
+one of the four picks at the end.
+
 MSHR file and load misses
 -------------------------
 
