@@ -242,14 +242,17 @@ module lw_mshr #(
 
   // REDIRECT TO THE BUFFER TAKING THE LINE
   // A merge into an MSHR whose first beat arrives this cycle goes straight to its new fill buffer.
+  // The MSHR's own write is not held back by the grant, which arrives late from the L2. The
+  // MSHR leaves the open set in that cycle, so nothing reads its targets again before they are
+  // cleared at its next allocation.
   reg     [           1:0] twm_valid;
   reg     [           1:0] twf_valid;
   reg     [2*FB_IDX_W-1:0] twf_idx;
   integer                  p;
   always @* begin
     for (p = 0; p < 2; p = p + 1) begin
-      twm_valid[p] = tw_valid[p] && !tw_fb[p] && !(mv_valid && mv_src == tw_midx[p*MSHR_IDX_W+:MSHR_IDX_W]);
-      twf_valid[p] = tw_valid[p] && !twm_valid[p];
+      twm_valid[p] = tw_valid[p] && !tw_fb[p];
+      twf_valid[p] = tw_valid[p] && (tw_fb[p] || (mv_valid && mv_src == tw_midx[p*MSHR_IDX_W+:MSHR_IDX_W]));
       twf_idx[p*FB_IDX_W+:FB_IDX_W] = tw_fb[p] ? tw_fidx[p*FB_IDX_W+:FB_IDX_W] : mv_fb;
     end
   end
