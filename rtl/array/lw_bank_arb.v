@@ -100,9 +100,7 @@ module lw_bank_arb #(
           end
         end
         pick = {REQS{1'b0}};
-        if (prio) begin
-          pick = PRIO_GNT;
-        end else if (found) begin
+        if (found) begin
           pick[winner] = 1'b1;
         end
       end
@@ -121,7 +119,8 @@ module lw_bank_arb #(
   wire       sel_thread = case_thread[load_req];
   wire [2:0] winner = case_winner[load_req];
 
-  assign gnt = case_gnt[load_req];
+  // The atomics client's grant is its own request, apart from the load requests.
+  assign gnt = prio ? PRIO_GNT : case_gnt[load_req] & ~PRIO_GNT;
 
   // STATE
   integer k;
