@@ -120,6 +120,8 @@ module lw_csb #(
   integer                                 wait_i;
   integer                                 fwd_p;
   integer                                 fwd_i;
+  integer                                 merge_i;
+  integer                                 payload_i;
 
   // ENTRY STATE
   reg     [              CSB_ENTRIES-1:0] ent_valid_q;
@@ -405,21 +407,32 @@ module lw_csb #(
   end
 
   // ENTRY PAYLOAD
-  always @(posedge clk) begin
-    if (cmt_alloc) begin
-      ent_thread_q[cmt_idx]                            <= cmt_thread;
-      ent_line_q[cmt_idx*LINE_W+:LINE_W]               <= cmt_line;
-      ent_mask_q[cmt_idx*LW_LINE_BYTES+:LW_LINE_BYTES] <= cmt_line_mask;
-      ent_data_q[cmt_idx*LW_LINE_BITS+:LW_LINE_BITS]   <= cmt_line_data & cmt_line_bits;
-    end else if (cmt_merge) begin
-      ent_mask_q[cmt_idx*LW_LINE_BYTES+:LW_LINE_BYTES] <=
-          ent_mask_q[cmt_idx*LW_LINE_BYTES+:LW_LINE_BYTES] | cmt_line_mask;
-      ent_data_q[cmt_idx*LW_LINE_BITS+:LW_LINE_BITS] <=
-          (ent_data_q[cmt_idx*LW_LINE_BITS+:LW_LINE_BITS] & ~cmt_line_bits) |
-          (cmt_line_data & cmt_line_bits);
+  // Each entry is written under its own hit or free bit, so the search result is not encoded
+  // into an index and decoded again ahead of the line-wide writes. A thread has at most one
+  // open entry per line, so at most one entry merges.
+  reg [CSB_ENTRIES-1:0] merge_vec;
+
+  always @* begin
+    for (merge_i = 0; merge_i < CSB_ENTRIES; merge_i = merge_i + 1) begin
+      merge_vec[merge_i] = rst_n && cmt_valid && cmt_hit[merge_i] && !ent_closed_q[merge_i];
     end
-    if (cmt_alloc) begin
-      ent_pred_q[cmt_idx*CSB_IDX_W+:CSB_IDX_W] <= cmt_closed_idx;
+  end
+
+  always @(posedge clk) begin
+    for (payload_i = 0; payload_i < CSB_ENTRIES; payload_i = payload_i + 1) begin
+      if (alloc_vec[payload_i]) begin
+        ent_thread_q[payload_i]                            <= cmt_thread;
+        ent_line_q[payload_i*LINE_W+:LINE_W]               <= cmt_line;
+        ent_mask_q[payload_i*LW_LINE_BYTES+:LW_LINE_BYTES] <= cmt_line_mask;
+        ent_data_q[payload_i*LW_LINE_BITS+:LW_LINE_BITS]   <= cmt_line_data & cmt_line_bits;
+        ent_pred_q[payload_i*CSB_IDX_W+:CSB_IDX_W]         <= cmt_closed_idx;
+      end else if (merge_vec[payload_i]) begin
+        ent_mask_q[payload_i*LW_LINE_BYTES+:LW_LINE_BYTES] <=
+            ent_mask_q[payload_i*LW_LINE_BYTES+:LW_LINE_BYTES] | cmt_line_mask;
+        ent_data_q[payload_i*LW_LINE_BITS+:LW_LINE_BITS] <=
+            (ent_data_q[payload_i*LW_LINE_BITS+:LW_LINE_BITS] & ~cmt_line_bits) |
+            (cmt_line_data & cmt_line_bits);
+      end
     end
     if (sm_fill_valid) begin
       ent_fill_way_q[sm_fill_idx*3+:3] <= sm_fill_way;
