@@ -65,12 +65,15 @@ module lw_bank_arb #(
       // CONTENDERS
       assign load_claim = |LOADS;
 
-      // Background waits for macros a load holds this cycle until it has aged.
+      // Background waits for macros a load holds this cycle until it has aged. The atomics
+      // client is left out, because its request overrides the pick, so its thread does not
+      // reach the turn logic.
       always @(*) begin
         cont[1:0] = LOADS;
         for (c = 0; c < CLIENTS; c = c + 1) begin
           cont[2+c] = req[2+c] & (~load_claim | (age_q[c] >= AGE_MAX));
         end
+        cont = cont & ~PRIO_GNT;
       end
 
       // THREAD TURN
