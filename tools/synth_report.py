@@ -11,6 +11,7 @@ PATH_COUNT = 10
 WIRE_GROUP_COUNT = 15
 MACRO = "fakeram_256x64"
 FLOP_PREFIX = "DFF"
+RESET_FLOP_PREFIX = "DFFASR"
 
 
 class ReportError(Exception):
@@ -59,6 +60,7 @@ def census(folder):
     by_unit = Counter()
     flops = 0
     macros = 0
+    unreset = Counter()
     in_module = False
     for line in lines:
         text = line.strip()
@@ -77,11 +79,13 @@ def census(folder):
         by_unit[unit] += 1
         if cell.startswith(FLOP_PREFIX):
             flops += 1
+            if not cell.startswith(RESET_FLOP_PREFIX):
+                unreset[register_name(name)] += 1
         if cell == MACRO:
             macros += 1
     if not by_unit:
         raise ReportError(f"{path}: no cell instances found")
-    return by_unit, flops, macros
+    return by_unit, flops, macros, unreset
 
 
 # TIMING
@@ -185,7 +189,7 @@ def main():
     folder = Path(sys.argv[1])
     try:
         results = synth_results(folder)
-        by_unit, flops, macros = census(folder)
+        by_unit, flops, macros, unreset = census(folder)
         corners = {}
         for corner in CORNERS:
             corners[corner] = corner_slacks(folder, corner)
@@ -244,8 +248,13 @@ def main():
     print(f"  {'total':<16}{total:>9}")
     print()
     print(f"Flops {flops}")
+    print(f"Flops without reset {sum(unreset.values())} in {len(unreset)} registers (listed at the end)")
     print(f"Macros {macros} ({MACRO})")
     print(f"Area {results['area']} um2")
+    print()
+    print("Registers without reset (flops)")
+    for name, count in sorted(unreset.items()):
+        print(f"  {count:>6}  {name}")
     return 0
 
 
