@@ -507,3 +507,53 @@ The LSQ marks an atomic's SQ entry answered when its late answer passes. From th
 the entry no longer holds younger loads with order replays, and its commit may be
 accepted. The load pipes compare the lock with the set and hit way in S2 and replay a
 hit on the locked way with cause busy in S3.
+
+Registers without reset
+-----------------------
+
+We reset every control flop: valid bits, states, pointers, counters, ages, turn bits and
+the valid side of every handshake. A flop goes without reset only when it holds the
+payload of an entry, a stage or a message (an address, data, an index, a thread, a way, a
+kind or a cause), and every read of it that has an effect is qualified by a valid or
+state bit that is reset. Tags, data macros and PLRU bits are not reset by design, and
+the MESI state beside the tags is reset to I. A new register follows the same rule.
+
+The lists of ``make elab`` count registers but do not name them, so the flops without
+reset are taken from the netlist of ``make synth``, in which every register keeps its
+path name and its cell type shows whether it has an asynchronous reset. The synthesis
+summary lists them by register. In the netlist of the design that added this section,
+56,738 of the 62,495 flops have no reset. They belong to 251 registers, which fall into
+the groups below. We read where each group is used and followed each single-bit register
+to its readers. Every group is qualified as listed, and no control flop lacks a reset.
+
+============ ============================================= ===================================
+Unit         Registers without reset                       Qualified by
+============ ============================================= ===================================
+load pipes   S2 to S4 fields, response fields              ``valid_s2`` to ``valid_s4``,
+                                                           ``rsp_valid``
+LSQ          LQ and SQ entry fields, forwarding data,      entry valid and state bits,
+             store pipe S2 and S3 fields, store check,     ``fwd_hit_s3``, ``s2_valid``,
+             search and atomic hand-over fields            ``s3_valid``, ``sq_wr_valid``,
+                                                           ``chk_valid``, ``amo_valid``,
+                                                           ``st_rsp_valid``
+DTLB         entries, S2 address, micro-TLB entries,       entry valid bits, ``valid_s2``,
+             refill fields, walk and kept-fault fields     ``refill_s1`` to ``refill_s3``,
+                                                           ``walk_state``, ``fault_valid``
+arrays       tags, pipe read rows, maintenance answer,     MESI state, the pipe's
+             macro half selects                            ``valid_s2``, ``mnt_rsp_valid``,
+                                                           the reading client's own valid
+MSHR file    MSHR fields, target tables, fill buffer       ``state``, ``tlive``, ``valid``,
+             fields and data, acquire, late answer, store  ``acq_valid``, ``late_valid``,
+             fill, GrantAck and touch fields, S4 data      ``sm_fill_valid``, ``gack_valid``,
+                                                           ``touch_valid``, ``rsp_valid_s4``
+evict        PLRU bits, write-back buffer data             none needed, ``wbb_valid``
+store buffer entry line, mask, data, thread, predecessor   ``ent_valid_q``, ``ent_wait_q``,
+             and fill way, forwarding data, drain stage    ``ent_filled_q``, ``fwd_mask_s3``,
+             fields, bank request, store miss, done and    ``d1_valid_q`` to ``d5_valid_q``,
+             notification fields                           ``bg_wr_req``, ``bg_rd_req``,
+                                                           ``sm_req_valid``,
+                                                           ``sm_done_valid``, ``ntf_valid``
+coherence    probe data                                    probe engine state
+atomics      function per SQ entry, pending atomic,        SQ entry valid, ``pend_valid_q``,
+             operands, result, bank way, late answer       ``am_state_q``, ``late_valid``
+============ ============================================= ===================================
