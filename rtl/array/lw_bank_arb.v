@@ -52,12 +52,12 @@ module lw_bank_arb #(
       reg  [REQS-1:0] cont;
       wire            has_t0;
       wire            has_t1;
-      wire            both;
-      wire            sel_thread;
+      wire            pick_both;
+      wire            pick_thread;
       wire [REQS-1:0] elig;
       reg  [REQS-1:0] upper;
-      reg             found;
-      reg  [     2:0] winner;
+      reg             pick_found;
+      reg  [     2:0] pick_winner;
       reg  [REQS-1:0] pick;
       integer         c;
       integer         i;
@@ -79,40 +79,40 @@ module lw_bank_arb #(
       // THREAD TURN
       assign has_t0     = |(cont & ~thread);
       assign has_t1     = |(cont & thread);
-      assign both       = has_t0 & has_t1;
-      assign sel_thread = both ? pref_q : has_t1;
-      assign elig       = cont & (sel_thread ? thread : ~thread);
+      assign pick_both       = has_t0 & has_t1;
+      assign pick_thread = pick_both ? pref_q : has_t1;
+      assign elig       = cont & (pick_thread ? thread : ~thread);
 
       // ROUND ROBIN INSIDE THE THREAD
       always @(*) begin
         for (i = 0; i < REQS; i = i + 1) begin
-          upper[i] = elig[i] & (i >= ptr_q[sel_thread]);
+          upper[i] = elig[i] & (i >= ptr_q[pick_thread]);
         end
-        found  = 1'b0;
-        winner = 3'd0;
+        pick_found  = 1'b0;
+        pick_winner = 3'd0;
         for (i = REQS - 1; i >= 0; i = i - 1) begin
           if (elig[i] && !(|upper)) begin
-            found  = 1'b1;
-            winner = i[2:0];
+            pick_found  = 1'b1;
+            pick_winner = i[2:0];
           end
         end
         for (i = REQS - 1; i >= 0; i = i - 1) begin
           if (upper[i]) begin
-            found  = 1'b1;
-            winner = i[2:0];
+            pick_found  = 1'b1;
+            pick_winner = i[2:0];
           end
         end
         pick = {REQS{1'b0}};
-        if (found) begin
-          pick[winner] = 1'b1;
+        if (pick_found) begin
+          pick[pick_winner] = 1'b1;
         end
       end
 
       assign case_gnt[g]    = pick;
-      assign case_found[g]  = found;
-      assign case_both[g]   = both;
-      assign case_thread[g] = sel_thread;
-      assign case_winner[g] = winner;
+      assign case_found[g]  = pick_found;
+      assign case_both[g]   = pick_both;
+      assign case_thread[g] = pick_thread;
+      assign case_winner[g] = pick_winner;
     end
   endgenerate
 
