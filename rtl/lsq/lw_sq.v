@@ -192,6 +192,7 @@ module lw_sq #(
   wire [SQ_IDX_W:0] head_ent1;
   wire [SQ_IDX_W:0] csb_ent;
 
+  reg     cmt_sel;
   integer r;
 
   always @* begin
@@ -223,13 +224,14 @@ module lw_sq #(
         rd_rob     = ent_rob[r];
         rd_lq_snap = ent_lq_snap[r];
       end
-      if (cmt_in_half && cmt_ent == r[SQ_IDX_W:0]) begin
-        cmt_valid     = ent_valid[r];
-        cmt_op        = ent_op[r];
-        cmt_committed = ent_committed[r];
-        cmt_answered  = ent_answered[r];
-        cmt_rob       = ent_rob[r];
-      end
+      // The commit slot comes late from the core and selects one entry at most, so its read is
+      // an OR of the selected entry rather than a chain of priority tests.
+      cmt_sel       = cmt_in_half && cmt_ent == r[SQ_IDX_W:0];
+      cmt_valid     = cmt_valid | (cmt_sel & ent_valid[r]);
+      cmt_op        = cmt_op | ({LW_SOP_W{cmt_sel}} & ent_op[r]);
+      cmt_committed = cmt_committed | (cmt_sel & ent_committed[r]);
+      cmt_answered  = cmt_answered | (cmt_sel & ent_answered[r]);
+      cmt_rob       = cmt_rob | ({ROB_W{cmt_sel}} & ent_rob[r]);
       if (head_ent0 == r[SQ_IDX_W:0]) begin
         head0_valid     = ent_valid[r];
         head0_committed = ent_committed[r];
