@@ -221,6 +221,11 @@ a row. The atomic client is outside this order. It gets its macro in every cycle
 asks, and the turn state of the others is left as it was. It asks twice per atomic
 (read and write of one word), so a lock never waits on the banks.
 
+The load requests reach the arbiters last in the cycle, after the DTLB answer and the tag
+compare. Each arbiter therefore makes its pick for all four values of the two load
+requests from the background requests and its turn state, and the load requests select
+one of the four picks at the end.
+
 MSHR file and load misses
 -------------------------
 
@@ -248,7 +253,12 @@ at most ``TARGETS - 1`` target slots of one MSHR.
 
 After allocation an MSHR asks ``lw_evict`` for a victim (``vic_req_*``, one request a
 cycle). ``vic_gnt`` answers in the same cycle with the way, or low when no way
-qualifies, and the MSHR asks again later. ``vic_settled_*`` follows when the victim's
+qualifies, and the MSHR asks again later. The MSHR that asks is chosen in the cycle
+before and registered with its set and thread, so that the victim choice starts from
+flops. The choice prefers, in this order, another waiting MSHR that may ask now, an
+MSHR allocated in that cycle, and a waiting MSHR that is held back by a fill buffer
+(its slot or its set). A new miss therefore asks in the cycle after its allocation, as
+before. In its own cycle the request is dropped if the MSHR no longer qualifies. ``vic_settled_*`` follows when the victim's
 data has been read out into the write-back buffer, or in the next cycle for a clean or
 invalid victim. An MSHR sends its acquire only after its victim is settled and no
 valid write-back buffer entry holds its line (``wbb_valid``, ``wbb_line``).
@@ -260,7 +270,8 @@ targets are answered on the late port, one per cycle, as soon as their beat is t
 except in a cycle where ``late_hold`` is high. The atomics unit raises it one cycle
 before its own answer, which then has the port alone.
 The choice starts at the fill buffer after the one answered last, and takes the lowest
-ready slot there. A finished fill gets no new targets, so each of its targets is
+ready slot there. The choice does not look at a flush of the same cycle. When the flush
+names the chosen target, that cycle gives no answer and the flush clears the target. A finished fill gets no new targets, so each of its targets is
 answered within ``FILL_BUFFERS * TARGETS`` cycles of its last beat (32 at the default
 sizes), plus one cycle for each atomic answer that holds the port in that time.
 The install writes all 8 banks through background client 0, then the tag and state in
@@ -496,3 +507,53 @@ The LSQ marks an atomic's SQ entry answered when its late answer passes. From th
 the entry no longer holds younger loads with order replays, and its commit may be
 accepted. The load pipes compare the lock with the set and hit way in S2 and replay a
 hit on the locked way with cause busy in S3.
+
+Registers without reset
+-----------------------
+
+We reset every control flop: valid bits, states, pointers, counters, ages, turn bits and
+the valid side of every handshake. A flop goes without reset only when it holds the
+payload of an entry, a stage or a message (an address, data, an index, a thread, a way, a
+kind or a cause), and every read of it that has an effect is qualified by a valid or
+state bit that is reset. Tags, data macros and PLRU bits are not reset by design, and
+the MESI state beside the tags is reset to I. A new register follows the same rule.
+
+The lists of ``make elab`` count registers but do not name them, so the flops without
+reset are taken from the netlist of ``make synth``, in which every register keeps its
+path name and its cell type shows whether it has an asynchronous reset. The synthesis
+summary lists them by register. In the netlist of the design that added this section,
+56,738 of the 62,495 flops have no reset. They belong to 251 registers, which fall into
+the groups below. We read where each group is used and followed each single-bit register
+to its readers. Every group is qualified as listed, and no control flop lacks a reset.
+
+============ ============================================= ===================================
+Unit         Registers without reset                       Qualified by
+============ ============================================= ===================================
+load pipes   S2 to S4 fields, response fields              ``valid_s2`` to ``valid_s4``,
+                                                           ``rsp_valid``
+LSQ          LQ and SQ entry fields, forwarding data,      entry valid and state bits,
+             store pipe S2 and S3 fields, store check,     ``fwd_hit_s3``, ``s2_valid``,
+             search and atomic hand-over fields            ``s3_valid``, ``sq_wr_valid``,
+                                                           ``chk_valid``, ``amo_valid``,
+                                                           ``st_rsp_valid``
+DTLB         entries, S2 address, micro-TLB entries,       entry valid bits, ``valid_s2``,
+             refill fields, walk and kept-fault fields     ``refill_s1`` to ``refill_s3``,
+                                                           ``walk_state``, ``fault_valid``
+arrays       tags, pipe read rows, maintenance answer,     MESI state, the pipe's
+             macro half selects                            ``valid_s2``, ``mnt_rsp_valid``,
+                                                           the reading client's own valid
+MSHR file    MSHR fields, target tables, fill buffer       ``state``, ``tlive``, ``valid``,
+             fields and data, acquire, late answer, store  ``acq_valid``, ``late_valid``,
+             fill, GrantAck and touch fields, S4 data      ``sm_fill_valid``, ``gack_valid``,
+                                                           ``touch_valid``, ``rsp_valid_s4``
+evict        PLRU bits, write-back buffer data             none needed, ``wbb_valid``
+store buffer entry line, mask, data, thread, predecessor   ``ent_valid_q``, ``ent_wait_q``,
+             and fill way, forwarding data, drain stage    ``ent_filled_q``, ``fwd_mask_s3``,
+             fields, bank request, store miss, done and    ``d1_valid_q`` to ``d5_valid_q``,
+             notification fields                           ``bg_wr_req``, ``bg_rd_req``,
+                                                           ``sm_req_valid``,
+                                                           ``sm_done_valid``, ``ntf_valid``
+coherence    probe data                                    probe engine state
+atomics      function per SQ entry, pending atomic,        SQ entry valid, ``pend_valid_q``,
+             operands, result, bank way, late answer       ``am_state_q``, ``late_valid``
+============ ============================================= ===================================

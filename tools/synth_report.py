@@ -8,8 +8,10 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 PATH_COUNT = 10
+WIRE_GROUP_COUNT = 15
 MACRO = "fakeram_256x64"
 FLOP_PREFIX = "DFF"
+RESET_FLOP_PREFIX = "DFFASR"
 
 
 class ReportError(Exception):
@@ -58,6 +60,7 @@ def census(folder):
     by_unit = Counter()
     flops = 0
     macros = 0
+    unreset = Counter()
     in_module = False
     for line in lines:
         text = line.strip()
@@ -76,11 +79,13 @@ def census(folder):
         by_unit[unit] += 1
         if cell.startswith(FLOP_PREFIX):
             flops += 1
+            if not cell.startswith(RESET_FLOP_PREFIX):
+                unreset[register_name(name)] += 1
         if cell == MACRO:
             macros += 1
     if not by_unit:
         raise ReportError(f"{path}: no cell instances found")
-    return by_unit, flops, macros
+    return by_unit, flops, macros, unreset
 
 
 # TIMING
@@ -140,6 +145,43 @@ def worst_paths(folder, corner):
     return paths[:PATH_COUNT]
 
 
+# Endpoints of synth_paths.rpt are bits of a few wide registers, so they are grouped by
+# start and end register with the bit index and the cell suffix taken off.
+def register_name(pin):
+    name = pin.rsplit("/", 1)[0] if "/" in pin else pin
+    name = re.sub(r"\$_[A-Za-z0-9_]+$", "", name)
+    return re.sub(r"\[[0-9]+\]", "[]", name)
+
+
+def wire_groups(folder):
+    path, lines = read(folder, "synth_paths.rpt")
+    groups = {}
+    end = None
+    endpoints = 0
+    for line in lines:
+        match = re.match(r"Endpoint (\S+), slack (-?[0-9.]+)$", line.strip())
+        if match:
+            if end is not None:
+                raise ReportError(f"{path}: endpoint without a startpoint before '{line.strip()}'")
+            end, slack = match.group(1), float(match.group(2))
+            continue
+        match = re.match(r"Startpoint (\S+), ", line.strip())
+        if match:
+            if end is None:
+                raise ReportError(f"{path}: startpoint without an endpoint '{line.strip()}'")
+            key = (register_name(match.group(1).rstrip(",")), register_name(end))
+            worst, count = groups.get(key, (slack, 0))
+            groups[key] = (min(worst, slack), count + 1)
+            endpoints += 1
+            end = None
+    if end is not None:
+        raise ReportError(f"{path}: last endpoint has no startpoint")
+    if not groups:
+        raise ReportError(f"{path}: no paths found")
+    rows = sorted(((worst, count, start, stop) for (start, stop), (worst, count) in groups.items()))
+    return endpoints, rows
+
+
 def main():
     if len(sys.argv) != 2:
         print("usage: synth_report.py BUILD_FOLDER", file=sys.stderr)
@@ -147,13 +189,14 @@ def main():
     folder = Path(sys.argv[1])
     try:
         results = synth_results(folder)
-        by_unit, flops, macros = census(folder)
+        by_unit, flops, macros, unreset = census(folder)
         corners = {}
         for corner in CORNERS:
             corners[corner] = corner_slacks(folder, corner)
             corners[f"{corner} (no reset)"] = corner_slacks(folder, f"{corner}.noreset")
         paths = worst_paths(folder, "WC")
         paths_noreset = worst_paths(folder, "WC.noreset")
+        wire_endpoints, wire_rows = wire_groups(folder)
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
         return 1
@@ -182,14 +225,36 @@ def main():
         for slack, start, end in rows:
             print(f"  {slack:>9.1f}  {unit_of(start):<12}{unit_of(end):<12}{start.split()[0]} -> {end.split()[0]}")
     print()
+    print(f"Worst {min(WIRE_GROUP_COUNT, len(wire_rows))} register groups of the synthesis estimate with wires"
+          f" ({wire_endpoints} worst endpoints read)")
+    print(f"  {'slack':>9}  {'ends':>5}  start -> end")
+    for worst, count, start, stop in wire_rows[:WIRE_GROUP_COUNT]:
+        print(f"  {worst:>9.1f}  {count:>5}  {start} -> {stop}")
+    by_start = {}
+    for worst, count, start, stop in wire_rows:
+        if start not in by_start:
+            by_start[start] = [worst, 0, stop]
+        by_start[start][1] += count
+    print()
+    print(f"Worst {min(WIRE_GROUP_COUNT, len(by_start))} start registers of the same endpoints,"
+          " each with its worst end")
+    print(f"  {'slack':>9}  {'ends':>5}  start -> end")
+    for start, (worst, count, stop) in list(by_start.items())[:WIRE_GROUP_COUNT]:
+        print(f"  {worst:>9.1f}  {count:>5}  {start} -> {stop}")
+    print()
     print("Cells by unit")
     for unit, count in sorted(by_unit.items(), key=lambda item: -item[1]):
         print(f"  {unit:<16}{count:>9}")
     print(f"  {'total':<16}{total:>9}")
     print()
     print(f"Flops {flops}")
+    print(f"Flops without reset {sum(unreset.values())} in {len(unreset)} registers (listed at the end)")
     print(f"Macros {macros} ({MACRO})")
     print(f"Area {results['area']} um2")
+    print()
+    print("Registers without reset (flops)")
+    for name, count in sorted(unreset.items()):
+        print(f"  {count:>6}  {name}")
     return 0
 
 
