@@ -21,8 +21,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 55
-export PLACE_DENSITY    ?= 0.65
+# Port delays count from the ideal clock edge, so once the tree exists every input path
+# needs hold padding of about the tree's latency (some 16,000 ends at 55% utilization).
+# The rows are kept at 48% so that the padding finds room near its ends.
+export CORE_UTILIZATION ?= 48
+export PLACE_DENSITY    ?= 0.58
 export MACRO_PLACE_HALO  = 2 2
 
 # HOOKS
