@@ -74,3 +74,117 @@ synth:
 	    2>&1 | tee $(SYNTH_DIR)/timing_$$corner.log || [ $$? -eq 1 ]; \
 	done
 	python3 tools/synth_report.py $(SYNTH_DIR) | tee $(SYNTH_DIR)/summary.txt
+
+# LAYOUT
+# make layout runs outside CI, on the netlist of make synth. The stock ASAP7 flow of
+# OpenROAD-flow-scripts runs with laypnr in place of openroad and syn/config.mk as its
+# design. The netlist and constraints are laid in as the flow's synthesis results, and
+# make gets -o for both, because the flow would otherwise run its own synthesis again.
+LAYOUT_DIR      ?= $(BUILD)/layout
+LAYOUT_NETLIST  ?= $(SYNTH_DIR)/lw_top.v
+LAYOUT_CONFIG   ?= syn/config.mk
+LAYOUT_TARGET   ?= finish
+LAYOUT_RESULTS   = $(abspath $(LAYOUT_DIR))/results/asap7/lw_top/base
+LAYOUT_FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) \
+  WORK_HOME=$(abspath $(LAYOUT_DIR)) LAYOUT_NETLIST=$(abspath $(LAYOUT_NETLIST)) \
+  OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
+  -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc
+
+.PHONY: layout layout-report
+
+layout:
+	@test -s $(LAYOUT_NETLIST) || { echo "error: no netlist at $(LAYOUT_NETLIST), run make synth first" >&2; exit 1; }
+	@mkdir -p $(LAYOUT_RESULTS)
+	cp $(LAYOUT_NETLIST) $(LAYOUT_RESULTS)/1_2_yosys.v
+	cp syn/lw_top.sdc $(LAYOUT_RESULTS)/1_2_yosys.sdc
+	$(LAYOUT_FLOW) $(LAYOUT_TARGET) 2>&1 | tee $(LAYOUT_DIR)/flow.log
+	$(MAKE) --no-print-directory layout-report
+
+layout-report:
+	python3 tools/layout_report.py $(LAYOUT_DIR) | tee $(LAYOUT_DIR)/summary.txt
+
+# GATE-LEVEL SIMULATION
+# make gls runs outside CI. poppy runs top-level tests on the laid-out netlist from unknown
+# initial values, with the kit's cell models and without specify blocks. The file list is
+# written at run time, so the netlist and the models stay where they lie. dv/gls binds the
+# unknown-value checks into the netlist. GLS_NETLIST=$(SYNTH_DIR)/lw_top.v runs the
+# synthesized netlist instead.
+GLS_DIR     ?= $(BUILD)/gls
+GLS_NETLIST ?= $(LAYOUT_RESULTS)/6_final.v
+GLS_THREADS ?= 2
+GLS_TESTS   ?= hit_latency two_loads_per_cycle miss_refill store_throughput_4lines probe_cross_acquire \
+  amo_all flush_inflight reset_mid_traffic
+GLS_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: gls
+
+gls:
+	@test -s $(GLS_NETLIST) || { echo "error: no netlist at $(GLS_NETLIST)" >&2; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	{ grep -v '^ *//' dv/gls/files.f; echo $(abspath $(GLS_NETLIST)); printf '%s\n' $(GLS_CELLS); } > $(GLS_DIR)/files.f
+	@failed=""; for test in $(GLS_TESTS); do \
+	  args=$$(awk -v name=$$test '$$1 == name { $$1 = ""; print }' dv/tests/list.txt); \
+	  if [ -z "$$args" ]; then echo "error: $$test is not in dv/tests/list.txt" >&2; exit 1; fi; \
+	  echo "gls $$test"; \
+	  if $(POPPY) sim -f $(GLS_DIR)/files.f --top tb_top -nospecify --seed $(SEED) --threads $(GLS_THREADS) \
+	       --cache $(GLS_DIR)/obj $$args > $(GLS_DIR)/$$test.log 2>&1 \
+	     && grep -qx "PASS $$test" $(GLS_DIR)/$$test.log \
+	     && grep -q '^GLS: [1-9][0-9]* checks of flops' $(GLS_DIR)/$$test.log \
+	     && ! grep -q 'GLS: .*\(unknown\|holds\|while valid\|never\|no flop\)' $(GLS_DIR)/$$test.log; then \
+	    echo "  pass"; \
+	  else \
+	    echo "  FAIL (see $(GLS_DIR)/$$test.log)"; failed="$$failed $$test"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gls failed:$$failed" >&2; exit 1; fi
+
+# EQUIVALENCE
+# make eqcheck runs outside CI and proves the laid-out netlist equal to the RTL, with the
+# SRAM macros compared at their pins as black boxes. gatesyn builds the design again with
+# -stages, whose inner stages guide the search. The script is tools/synth.tcl with only
+# that option added, so the netlist is the one that make synth writes. eqcheck refuses
+# inputs in its own folder, so they go one folder below it. The macro is given by its
+# Liberty file alone, because the stages name it and a box file beside the Liberty cell is
+# refused. The reference holds x (see ref.findings), which the job lets take any value
+# (golden_x: dont_care).
+EQCHECK     ?= eqcheck
+EQ_DIR      ?= $(BUILD)/eqcheck
+EQ_NETLIST  ?= $(LAYOUT_RESULTS)/6_final.v
+EQ_THREADS  ?= 2
+EQ_WALL     ?= 3600
+EQ_LIBS      = $(SYNTH_LIBS_WC)
+
+.PHONY: eqcheck
+
+eqcheck:
+	@test -s $(EQ_NETLIST) || { echo "error: no netlist at $(EQ_NETLIST)" >&2; exit 1; }
+	rm -rf $(EQ_DIR)/in $(EQ_DIR)/eqcheck.work.* $(EQ_DIR)/eqcheck.log $(EQ_DIR)/report.json
+	@mkdir -p $(EQ_DIR)/in $(EQ_DIR)/synth
+	sed 's|^synthesize$$|synthesize -stages [file normalize $$out_dir/../in/stages]|' tools/synth.tcl > $(EQ_DIR)/synth_stages.tcl
+	@grep -q '^synthesize -stages' $(EQ_DIR)/synth_stages.tcl || { echo "error: no synthesize line in tools/synth.tcl" >&2; exit 1; }
+	SYNTH_PARAMS="$(SYNTH_PARAMS)" $(GATESYN) --run-record $(EQ_DIR)/synth/record.json $(EQ_DIR)/synth_stages.tcl $(EQ_DIR)/synth \
+	  $(SYNTH_SDC) $(RTL_F) $(SYNTH_THREADS) $(SYNTH_LIBS_WC) > $(EQ_DIR)/synth/synth.log 2>&1
+	@grep -q '"exit_code": *0' $(EQ_DIR)/synth/record.json || { echo "error: synthesis with stages did not pass" >&2; exit 1; }
+	$(GATESYN) ref --top $(TOP) --blackbox $(SRAM_MACRO) $(addprefix -G,$(SYNTH_PARAMS)) -o $(EQ_DIR)/in/ref.v \
+	  --findings $(EQ_DIR)/ref.findings -f $(RTL_F) $(SRAM_MACRO_V) > $(EQ_DIR)/ref.log 2>&1
+	@if grep -vE '^(box|file|memory|module|wire|x) ' $(EQ_DIR)/ref.findings; then echo "error: findings of a kind the job does not handle" >&2; exit 1; fi
+	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
+	@if cmp -s $(EQ_DIR)/synth/lw_top.v $(LAYOUT_NETLIST); then echo "stages are of the netlist that was laid out"; \
+	  else echo "note: the stages are of a netlist other than $(LAYOUT_NETLIST); they still only guide the search"; fi
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v']"; \
+	  echo "  - ['in/net.v']"; \
+	  echo "verilog_design1_top: $(TOP)"; \
+	  echo "verilog_design2_top: $(TOP)"; \
+	  echo "liberty_files: [$$(printf "'%s', " $(EQ_LIBS) | sed 's/, $$//')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: dont_care"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_WALL)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; } > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml 2>&1 | tee run.log
