@@ -21,7 +21,7 @@ proc write_timing_reports { stage } {
       }
       set end [lindex $worst 0]
       puts $summary [format "%s %s role %s wns %.2f tns %.2f failing %d" $corner $check \
-        [$end check_role] [sta::format_time [$end slack] 3] $total [llength $failing]]
+        [string map {" " _} [$end check_role]] [sta::format_time [$end slack] 3] $total [llength $failing]]
     }
   }
   close $summary
