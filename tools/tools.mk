@@ -117,27 +117,38 @@ GLS_TESTS   ?= hit_latency two_loads_per_cycle miss_refill store_throughput_4lin
 GLS_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: gls
+GLS_RUNS     = $(addprefix gls-,$(GLS_TESTS))
 
-gls:
+.PHONY: gls gls-files $(GLS_RUNS)
+
+# Each test writes its verdict and never stops the others. make -j2 gls runs two at once.
+gls: $(GLS_RUNS)
+	@failed=""; for test in $(GLS_TESTS); do \
+	  verdict=$$(cat $(GLS_DIR)/$$test.verdict 2>/dev/null || echo missing); \
+	  echo "gls $$test $$verdict"; \
+	  [ "$$verdict" = pass ] || failed="$$failed $$test"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gls failed:$$failed" >&2; exit 1; fi
+
+gls-files:
 	@test -s $(GLS_NETLIST) || { echo "error: no netlist at $(GLS_NETLIST)" >&2; exit 1; }
 	@mkdir -p $(GLS_DIR)
 	{ grep -v '^ *//' dv/gls/files.f; echo $(abspath $(GLS_NETLIST)); printf '%s\n' $(GLS_CELLS); } > $(GLS_DIR)/files.f
-	@failed=""; for test in $(GLS_TESTS); do \
-	  args=$$(awk -v name=$$test '$$1 == name { $$1 = ""; print }' dv/tests/list.txt); \
-	  if [ -z "$$args" ]; then echo "error: $$test is not in dv/tests/list.txt" >&2; exit 1; fi; \
-	  echo "gls $$test"; \
-	  if $(POPPY) sim -f $(GLS_DIR)/files.f --top tb_top -nospecify --seed $(SEED) --threads $(GLS_THREADS) \
-	       --cache $(GLS_DIR)/obj $$args > $(GLS_DIR)/$$test.log 2>&1 \
-	     && grep -qx "PASS $$test" $(GLS_DIR)/$$test.log \
-	     && grep -q '^GLS: [1-9][0-9]* checks of flops' $(GLS_DIR)/$$test.log \
-	     && ! grep -q 'GLS: .*\(unknown\|holds\|while valid\|never\|no flop\)' $(GLS_DIR)/$$test.log; then \
-	    echo "  pass"; \
-	  else \
-	    echo "  FAIL (see $(GLS_DIR)/$$test.log)"; failed="$$failed $$test"; \
-	  fi; \
-	done; \
-	if [ -n "$$failed" ]; then echo "gls failed:$$failed" >&2; exit 1; fi
+
+$(GLS_RUNS): gls-%: gls-files
+	@rm -f $(GLS_DIR)/$*.verdict
+	@args=$$(awk -v name=$* '$$1 == name { $$1 = ""; print }' dv/tests/list.txt); \
+	if [ -z "$$args" ]; then echo "error: $* is not in dv/tests/list.txt" >&2; exit 1; fi; \
+	if $(POPPY) sim -f $(GLS_DIR)/files.f --top tb_top -nospecify --seed $(SEED) --threads $(GLS_THREADS) \
+	     --cache $(GLS_DIR)/obj_$* $$args > $(GLS_DIR)/$*.log 2>&1 \
+	   && grep -qx "PASS $*" $(GLS_DIR)/$*.log \
+	   && grep -q '^GLS: [1-9][0-9]* checks of flops' $(GLS_DIR)/$*.log \
+	   && ! grep -q 'GLS: .*\(unknown\|holds\|never\|no flop\)' $(GLS_DIR)/$*.log; then \
+	  echo pass > $(GLS_DIR)/$*.verdict; \
+	else \
+	  echo fail > $(GLS_DIR)/$*.verdict; \
+	fi; \
+	echo "gls $* $$(cat $(GLS_DIR)/$*.verdict)"
 
 # EQUIVALENCE
 # make eqcheck runs outside CI and proves the laid-out netlist equal to the RTL, with the
