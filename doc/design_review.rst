@@ -115,8 +115,12 @@ or run that covers it. A test marked "planned" does not exist yet.
      - The flop tag and state arrays with three read ports come to about 53,000
        cells, past the limit for full-size layout.
      - Low (flow)
-     - Layout runs at a reduced number of sets, and synthesis times the full size.
-     - Planned (layout flow)
+     - The full-size block, with all 16 macros, goes through layout in the stock
+       ASAP7 flow. Two attempts reached the end of clock tree synthesis, with setup
+       repaired and, in the second, hold too, and were then ended for lack of memory on
+       the shared machine. No routed result exists yet ("Timing constraints", section
+       Layout).
+     - ``make layout``, not yet routed
    * - 14
      - A probe invalidates a line one cycle after a younger load read its tags. The
        load is still in its pipe, is not yet performed, and is not flagged. An older
