@@ -1,0 +1,36 @@
+export DESIGN_NAME     = lw_top
+export DESIGN_NICKNAME = lw_top
+export PLATFORM        = asap7
+
+# INPUTS
+LAYOUT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+LAYOUT_NETLIST ?= $(LAYOUT_ROOT)/build/synth/lw_top.v
+
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE            = $(LAYOUT_ROOT)/syn/lw_top.sdc
+
+# SRAM MACRO
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# The macro has one Liberty file, which serves both corners.
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# Port delays count from the ideal clock edge, so once the tree exists every input path
+# needs hold padding of about the tree's latency (some 16,000 ends at 55% utilization).
+# The rows are kept at 48% so that the padding finds room near its ends.
+export CORE_UTILIZATION ?= 48
+export PLACE_DENSITY    ?= 0.58
+export MACRO_PLACE_HALO  = 2 2
+
+# HOOKS
+export PRE_CTS_TCL           = $(LAYOUT_ROOT)/syn/reset_timing.tcl
+export POST_CTS_TCL          = $(LAYOUT_ROOT)/syn/cts_reports.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/final_reports.tcl
+
+export NUM_CORES ?= 6
