@@ -15,6 +15,7 @@ class tb_pend;
   int fwd_must;        // 1 data from the store, 2 replay fwd_partial
   tb_op fwd_store;
   bit fwd_ok;
+  int csb_bytes;       // bytes committed by the thread and not known to be written
 endclass
 
 class tb_squashed;
@@ -123,6 +124,12 @@ class tb_core;
   longint unsigned rsp_total[2];
   int ordv_count[2];
   int last_ordv_rob[2];
+  int hazard_marks[2];       // loads the ordering rule required to be reported
+  int hazard_reports[2];     // reports that named such a load
+  tb_op rep_op[$];           // recent reports not yet explained
+  longint unsigned rep_line[$];
+  int rep_value[$];
+  int rep_cycle[$];
   int first_accept_cycle;
   int flush_count[2];
   int late_count[2];
@@ -135,6 +142,10 @@ class tb_core;
   tb_op committed_log[$];
   bit keep_log;
   int last_progress;
+
+  // coverage events, taken by the testbench each cycle
+  bit cov_on;
+  tb_cov_ev cov_q[$];
 
   // sampled pins
   bit [1:0] s_disp_ld_ready; bit [9:0] s_disp_ld_lq_idx; bit s_disp_st_ready; bit [4:0] s_disp_st_sq_idx;
@@ -212,6 +223,7 @@ class tb_core;
       for (int c = 0; c < 6; c++) rpl[t][c] = 0;
       misses[t] = 0; stalls[t] = 0; rsp_data[t] = 0; rsp_total[t] = 0;
       atomics[t] = 0; sc_fails[t] = 0; sc_must_fail[t] = 0;
+      hazard_marks[t] = 0; hazard_reports[t] = 0;
     end
   endfunction
 
@@ -304,6 +316,7 @@ class tb_core;
 
   // OBSERVE ONE CYCLE
   function void observe();
+    check_hazards();
     for (int p = 0; p < 2; p++) check_load_rsp(p);
     check_store_rsp();
     check_late();
@@ -313,6 +326,35 @@ class tb_core;
     take_issue();
     take_sfence();
     if (d_flush_valid) do_flush(d_flush_thread, d_flush_rob, cur_flush_trap);
+  endfunction
+
+  function void cov_push(cov_kind_e kind, tb_op op, int detail, int rsp = -1, int cause = -1, int issue = -1);
+    tb_cov_ev ev;
+    ev = new();
+    ev.kind = kind;
+    ev.op = op;
+    ev.cycle = cycle;
+    ev.issue = issue;
+    ev.rsp = rsp;
+    ev.cause = cause;
+    ev.detail = detail;
+    cov_q.push_back(ev);
+  endfunction
+
+  // Forwarding outcome as far as the model knows the thread's stores, or -1.
+  function int fwd_outcome(tb_pend r, int kind, int cause);
+    bit fwd_replay;
+    fwd_replay = kind == LW_RSP_REPLAY && cause == LW_RPL_FWD;
+    if (r.exp_exc >= 0 || r.order_must) return -1;
+    if (r.fwd_store != null) begin
+      if (r.fwd_must == 1 && kind == LW_RSP_DATA) return FWD_SQ_FULL;
+      if (r.fwd_must == 2 && fwd_replay) return FWD_SQ_PARTIAL;
+      return -1;
+    end
+    if (r.csb_bytes == r.op.nbytes() && kind == LW_RSP_DATA) return FWD_CSB_FULL;
+    if (r.csb_bytes > 0 && fwd_replay) return FWD_CSB_PARTIAL;
+    if (r.csb_bytes == 0 && kind == LW_RSP_DATA) return FWD_NONE;
+    return -1;
   endfunction
 
   // LOAD RESPONSES
@@ -355,6 +397,7 @@ class tb_core;
       op.first_cause = cause;
     end
     check_kind(r, kind, cause, 1);
+    if (cov_on) cov_push(CE_LOAD, op, fwd_outcome(r, kind, cause), kind, cause, r.issue_cycle);
     case (kind)
       LW_RSP_DATA: begin
         rsp_data[thr]++;
@@ -498,6 +541,7 @@ class tb_core;
       op.first_cause = cause;
     end
     check_kind(r, kind, cause, 0);
+    if (cov_on) cov_push(CE_STORE, op, -1, kind, cause, r.issue_cycle);
     case (kind)
       LW_SRSP_DONE: begin
         last_progress = cycle;
@@ -592,6 +636,7 @@ class tb_core;
     close_window(op);
     // every committed store of the thread was written before the atomic executed
     m.thread_drained(op.thr, cycle);
+    if (cov_on && op.kind != K_SC) cov_push(CE_ATOMIC_DONE, op, -1);
     case (op.kind)
       K_LR: begin
         expv = extend(old, op.size, 1);
@@ -603,6 +648,12 @@ class tb_core;
         if (data > 1) fail($sformatf("%s result %h, only 0 and 1 are defined", opname(op), data));
         why = m.sc_refusal(op.thr, op.pa, op.last_issue);
         if (why != "") sc_must_fail[op.thr]++;
+        if (cov_on) begin
+          int reason;
+          reason = m.sc_reason(op.thr, op.pa, op.last_issue);
+          if (data == 0) cov_push(CE_ATOMIC_DONE, op, SC_SUCCESS);
+          else cov_push(CE_ATOMIC_DONE, op, reason == SC_SUCCESS ? -1 : reason);
+        end
         if (data == 0) begin
           if (why != "") fail($sformatf("%s succeeded, %s", opname(op), why));
           for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = op.data[i*8 +: 8];
@@ -639,6 +690,81 @@ class tb_core;
     for (int i = 0; i < op.nbytes(); i++) begin
       if (op.thr) m.last1[op.pa + longint'(i)] = m.mem[op.pa + longint'(i)];
       else m.last0[op.pa + longint'(i)] = m.mem[op.pa + longint'(i)];
+    end
+  endfunction
+
+  // ORDERING HAZARDS
+  // Events are taken one cycle after the L2 model or the commit port recorded them, so the
+  // operations still show their state at the end of the event's last cycle.
+  function void check_hazards();
+    while (m.hz_line.size() > 0) begin
+      for (int t = 0; t < 2; t++)
+        if (m.hz_thr[0] < 0 || m.hz_thr[0] == t) hazard_scan(t, m.hz_line[0], m.hz_since[0], m.hz_now[0], m.hz_kind[0], m.hz_why[0]);
+      void'(m.hz_line.pop_front());
+      void'(m.hz_thr.pop_front());
+      void'(m.hz_since.pop_front());
+      void'(m.hz_now.pop_front());
+      void'(m.hz_kind.pop_front());
+      void'(m.hz_why.pop_front());
+    end
+  endfunction
+
+  // The load cannot have read any line by cycle at.
+  function bit unperformed(tb_op op, int at);
+    if (op.kind != K_LD || op.excepted || op.has_value) return 0;
+    if (op.in_pipe && op.last_issue < at) return 0;
+    if (op.wait_late && m.beat_last.exists(op.pa >> 6) && m.beat_last[op.pa >> 6] >= op.value_issue) return 0;
+    return 1;
+  endfunction
+
+  // Read the line itself, not bytes of its own thread's stores.
+  function bit read_line(tb_op ld, longint unsigned line, int since);
+    if (ld.kind != K_LD || !ld.has_value || ld.must_report) return 0;
+    if ((ld.pa >> 6) != line || ld.value_cycle >= since) return 0;
+    if (m.maybe_buffered(ld.thr, ld.pa, ld.nbytes())) return 0;
+    for (int i = 0; i < robq[ld.thr].size(); i++) begin
+      tb_op s;
+      s = robq[ld.thr][i];
+      if (s == ld) break;
+      if (s.kind == K_ST && !s.excepted && overlap(s.pa, s.nbytes(), ld.pa, ld.nbytes())) return 0;
+    end
+    return 1;
+  endfunction
+
+  // The block may report a load before the L2 model sees the event, and the flush may have
+  // cleared the load by then, so recent reports are kept for the hazard coverage.
+  function void early_reports(int t, longint unsigned line, int since, int now, int kind);
+    for (int i = 0; i < rep_op.size(); i++) begin
+      if (rep_op[i].thr != t || rep_line[i] != line || rep_value[i] >= since) continue;
+      if (rep_cycle[i] < since || rep_cycle[i] > now) continue;
+      hazard_reports[t]++;
+      if (cov_on) begin
+        cov_push(CE_ORDV, rep_op[i], ORDV_HAZARD);
+        cov_push(CE_HAZARD, rep_op[i], kind);
+      end
+      rep_cycle[i] = -1;
+    end
+  endfunction
+
+  function void hazard_scan(int t, longint unsigned line, int since, int now, int kind, string why);
+    bit older_open;
+    tb_op older;
+    early_reports(t, line, since, now, kind);
+    older_open = 0;
+    for (int i = 0; i < robq[t].size(); i++) begin
+      tb_op op;
+      op = robq[t][i];
+      // A load already reported needs nothing more.
+      if (older_open && read_line(op, line, since)) begin
+        op.must_report = !op.reported;
+        op.hazard_why = $sformatf("%s, value in cycle %0d, older %s unperformed", why, op.value_cycle, opname(older));
+        hazard_marks[t]++;
+        if (cov_on) cov_push(CE_HAZARD, op, kind);
+      end
+      if (!older_open && unperformed(op, now)) begin
+        older_open = 1;
+        older = op;
+      end
     end
   endfunction
 
@@ -679,6 +805,20 @@ class tb_core;
     if (op.kind != K_LD) fail($sformatf("order violation names %s, not a load", opname(op)));
     if (op.reported) fail($sformatf("%s reported twice", opname(op)));
     op.reported = 1;
+    if (op.must_report) hazard_reports[t]++;
+    if (cov_on) cov_push(CE_ORDV, op, op.must_report ? ORDV_HAZARD : justified(op) ? ORDV_STORE_LOAD : -1);
+    if (!op.must_report && op.has_value) begin
+      rep_op.push_back(op);
+      rep_line.push_back(op.pa >> 6);
+      rep_value.push_back(op.value_cycle);
+      rep_cycle.push_back(cycle);
+      if (rep_op.size() > 32) begin
+        void'(rep_op.pop_front());
+        void'(rep_line.pop_front());
+        void'(rep_value.pop_front());
+        void'(rep_cycle.pop_front());
+      end
+    end
     ordv_count[t]++;
     last_ordv_rob[t] = rb;
     if (strict_ordv && !justified(op)) fail($sformatf("order violation for %s with no overlapping older store resolved after it", opname(op)));
@@ -752,6 +892,7 @@ class tb_core;
     if (robq[t].size() == 0 || robq[t][0] != op) fail($sformatf("commit of %s out of order", opname(op)));
     if (op.reported) fail($sformatf("%s committed after its order violation", opname(op)));
     if (op.stale) fail($sformatf("%s committed with stale value %h, no order violation was reported", opname(op), op.value));
+    if (op.must_report) fail($sformatf("%s committed with no order violation reported: %s", opname(op), op.hazard_why));
     if (m.exact(t, op.pa, op.nbytes())) begin
       expv = m.load_value(op, robq[t]);
       if (expv != op.value) fail($sformatf("%s committed value %h, expected %h", opname(op), op.value, expv));
@@ -782,6 +923,7 @@ class tb_core;
     if (op.kind == K_ST) begin
       m.commit_store(op);
       m.store_committed(t, op.pa, cycle);
+      if (!op.excepted) m.own_store(t, op.pa, op.nbytes(), cycle);
     end
     if (op.kind == K_FENCE) begin
       last_fence_commit[t] = cycle;
@@ -891,6 +1033,7 @@ class tb_core;
       if (o.kind == K_ST && !o.excepted && overlap(o.pa, o.nbytes(), op.pa, op.nbytes())) r.fwd_store = o;
     end
     if (last_fence_commit[op.thr] >= cycle - 2 || last_atomic_done[op.thr] >= cycle - 2) r.order_may = 1;
+    for (int b = 0; b < op.nbytes(); b++) r.csb_bytes += m.maybe_buffered(op.thr, op.pa + longint'(b), 1);
     if (r.fwd_store != null) begin
       r.fwd_ok = 1;
       if (r.fwd_store.addr_done && r.fwd_store.addr_cycle < cycle - 2 && r.exp_exc < 0) begin
@@ -941,6 +1084,7 @@ class tb_core;
         tb_atomic_window w;
         op.atomic_issued = 1;
         op.atomic_taken = 0;
+        if (cov_on) cov_push(CE_ATOMIC_ISSUE, op, -1);
         w = new();
         w.line = op.pa >> 6;
         w.issue = cycle;

@@ -124,6 +124,8 @@ class tb_op;
   bit wait_late;
   bit stale;
   bit reported;
+  bit must_report;     // an ordering hazard requires a report before commit
+  string hazard_why;
   int first_issue, last_issue, issues;
   int value_issue;
   int hold_until;
@@ -152,6 +154,7 @@ class tb_op;
     dispatched = 0; committed = 0; excepted = 0; exc_cause = -1;
     addr_done = 0; addr_cycle = -1000; in_pipe = 0;
     has_value = 0; value = 0; value_cycle = -1; wait_late = 0; stale = 0; reported = 0;
+    must_report = 0; hazard_why = "";
     first_issue = -1; last_issue = -1; issues = 0; value_issue = -1; hold_until = 0;
     want_issue = 0; rsp_kind = -1; rsp_cause = -1; rsp_cycle = -1; rsp_count = 0;
     disp_cycle = -1; commit_cycle = -1; atomic_issued = 0; atomic_done = 0; replays = 0;
@@ -187,6 +190,35 @@ class tb_op;
   endfunction
 endclass
 
+// COVERAGE EVENTS
+typedef enum int {CE_LOAD, CE_STORE, CE_ATOMIC_ISSUE, CE_ATOMIC_DONE, CE_ORDV, CE_HAZARD} cov_kind_e;
+
+localparam int FWD_NONE        = 0;  // no own store overlaps
+localparam int FWD_SQ_FULL     = 1;
+localparam int FWD_SQ_PARTIAL  = 2;
+localparam int FWD_CSB_FULL    = 3;  // every byte committed and not known to be written
+localparam int FWD_CSB_PARTIAL = 4;
+
+localparam int SC_SUCCESS        = 0;
+localparam int SC_NO_RESERVATION = 1;
+localparam int SC_OTHER_LINE     = 2;
+localparam int SC_PROBE          = 3;
+localparam int SC_EVICTION       = 4;
+localparam int SC_OTHER_WRITE    = 5;
+
+localparam int ORDV_STORE_LOAD = 0;
+localparam int ORDV_HAZARD     = 1;
+
+class tb_cov_ev;
+  cov_kind_e kind;
+  tb_op op;
+  int cycle;
+  int issue;
+  int rsp;
+  int cause;
+  int detail;
+endclass
+
 // PAGE TABLE ENTRY
 typedef struct {
   longint unsigned ppn;
@@ -219,9 +251,24 @@ class tb_model;
   int resv_at[2];      // cycle of the LR's late answer
   int resv_cut[2];     // first cycle by which the reservation is known to be cleared
   string resv_why[2];
+  int resv_cause[2];   // SC_PROBE, SC_EVICTION or SC_OTHER_WRITE
   int wr_thr[$];       // committed stores to a reserved line, not yet known to be written
   longint unsigned wr_line[$];
   int wr_cycle[$];
+
+  // ordering hazards
+  longint unsigned hz_line[$];   // line taken away or written
+  int hz_thr[$];                 // thread whose loads are affected, -1 for both
+  int hz_since[$];               // first cycle the line may have changed
+  int hz_now[$];                 // cycle by which it has changed
+  int hz_kind[$];                // 0 probe, 1 eviction, 2 other thread's store
+  string hz_why[$];
+  int undrained[longint unsigned];   // (line << 1) | thread, cycle of the thread's last commit to the line
+  int own_commit[longint unsigned];  // (pa << 1) | thread, cycle of the thread's last commit to the byte
+  int drained_at[2];
+  int beat_last[longint unsigned];   // last grant beat of a line
+  bit hazard_check;                  // set by an L2 model that reports its grant beats
+  longint unsigned drained_lines[$];  // lines known to be written, for coverage
 
   function new();
     for (int t = 0; t < 2; t++) begin
@@ -301,6 +348,7 @@ class tb_model;
     wr_thr.delete();
     wr_line.delete();
     wr_cycle.delete();
+    hazard_reset();
   endfunction
 
   function void resv_set(int t, longint unsigned pa, int now);
@@ -317,20 +365,21 @@ class tb_model;
   endfunction
 
   // An event on the line that started after the LR answered and was over by cycle now.
-  function void resv_hit(int t, longint unsigned line, int since, int now, string why);
+  function void resv_hit(int t, longint unsigned line, int since, int now, string why, int cause);
     if (!resv_v[t] || resv_line[t] != line || since <= resv_at[t] || now >= resv_cut[t]) return;
     resv_cut[t] = now;
     resv_why[t] = why;
+    resv_cause[t] = cause;
   endfunction
 
   // probe answered or ReleaseData presented
-  function void line_lost(longint unsigned line, int since, int now, string why);
-    for (int t = 0; t < 2; t++) resv_hit(t, line, since, now, why);
+  function void line_lost(longint unsigned line, int since, int now, string why, int cause);
+    for (int t = 0; t < 2; t++) resv_hit(t, line, since, now, why, cause);
   endfunction
 
   // SC or AMO of thread t written, issued in cycle since
   function void atomic_written(int t, longint unsigned pa, int since, int now);
-    resv_hit(1 - t, pa >> 6, since, now, $sformatf("thread %0d atomic issued in cycle %0d and answered in cycle %0d", t, since, now));
+    resv_hit(1 - t, pa >> 6, since, now, $sformatf("thread %0d atomic issued in cycle %0d and answered in cycle %0d", t, since, now), SC_OTHER_WRITE);
   endfunction
 
   function void store_committed(int t, longint unsigned pa, int now);
@@ -342,14 +391,30 @@ class tb_model;
 
   // A FENCE commit or an atomic answer of thread t: its earlier committed stores are written.
   function void thread_drained(int t, int now);
+    drained_at[t] = now;
+    foreach (undrained[k]) begin
+      if (int'(k & 1) != t || undrained[k] >= now) continue;
+      if (hazard_check) drained_lines.push_back(k >> 1);
+      line_taken(k >> 1, 1 - t, undrained[k], now, 2,
+                 $sformatf("thread %0d store to the line committed in cycle %0d and written by cycle %0d", t, undrained[k], now));
+      undrained.delete(k);
+    end
     for (int i = wr_thr.size() - 1; i >= 0; i--) begin
       if (wr_thr[i] != t || wr_cycle[i] >= now) continue;
       resv_hit(1 - t, wr_line[i], wr_cycle[i], now,
-               $sformatf("thread %0d store committed in cycle %0d and written by cycle %0d", t, wr_cycle[i], now));
+               $sformatf("thread %0d store committed in cycle %0d and written by cycle %0d", t, wr_cycle[i], now), SC_OTHER_WRITE);
       wr_thr.delete(i);
       wr_line.delete(i);
       wr_cycle.delete(i);
     end
+  endfunction
+
+  // The failure the rules above explain, or SC_SUCCESS when the SC may succeed.
+  function int sc_reason(int t, longint unsigned pa, int issue);
+    if (!resv_v[t]) return SC_NO_RESERVATION;
+    if (resv_line[t] != (pa >> 6)) return SC_OTHER_LINE;
+    if (resv_cut[t] < issue) return resv_cause[t];
+    return SC_SUCCESS;
   endfunction
 
   // Empty when an SC of thread t issued in cycle issue may succeed, else the reason it may not.
@@ -358,6 +423,48 @@ class tb_model;
     if (resv_line[t] != (pa >> 6)) return $sformatf("reservation is on line %h", resv_line[t] << 6);
     if (resv_cut[t] < issue) return $sformatf("reservation cleared before the SC issued: %s", resv_why[t]);
     return "";
+  endfunction
+
+  // ORDERING HAZARDS
+  // The block's own events are known only from the L2 link and the commit port, so a hazard
+  // is recorded with the window in which the line may have been taken away or written.
+  function void hazard_reset();
+    hz_line.delete();
+    hz_thr.delete();
+    hz_since.delete();
+    hz_now.delete();
+    hz_kind.delete();
+    hz_why.delete();
+    undrained.delete();
+    own_commit.delete();
+    drained_lines.delete();
+    drained_at[0] = -1000;
+    drained_at[1] = -1000;
+  endfunction
+
+  function void line_taken(longint unsigned line, int thr, int since, int now, int kind, string why);
+    if (!hazard_check) return;
+    hz_line.push_back(line);
+    hz_thr.push_back(thr);
+    hz_since.push_back(since);
+    hz_now.push_back(now);
+    hz_kind.push_back(kind);
+    hz_why.push_back(why);
+  endfunction
+
+  function void own_store(int t, longint unsigned pa, int n, int now);
+    undrained[((pa >> 6) << 1) | longint'(t)] = now;
+    for (int i = 0; i < n; i++) own_commit[((pa + longint'(i)) << 1) | longint'(t)] = now;
+  endfunction
+
+  // A byte may still sit in the thread's committed store buffer.
+  function bit maybe_buffered(int t, longint unsigned pa, int n);
+    for (int i = 0; i < n; i++) begin
+      longint unsigned k;
+      k = ((pa + longint'(i)) << 1) | longint'(t);
+      if (own_commit.exists(k) && own_commit[k] >= drained_at[t]) return 1;
+    end
+    return 0;
   endfunction
 
   // TRANSLATION
@@ -472,6 +579,9 @@ class tb_probe;
   bit forced;
   bit rel_sent;      // ReleaseData of the line already started when the probe went out
   int not_before;    // first cycle the probe may be presented, for directed timing
+  int dir_at_send;
+  bit acq_at_send;   // an acquire of the line accepted and not yet granted
+  int hold_thr = -1; // thread whose LR answered less than 64 cycles before the probe
 endclass
 
 // BEHAVIOURAL L2
@@ -502,6 +612,7 @@ class tb_l2;
   tb_probe prb_done[$];
   bit rel_pending[longint unsigned];  // ReleaseData seen and not yet acknowledged
   bit rel_started[longint unsigned];
+  bit rel_noted[longint unsigned];    // ReleaseData passed to the model as an eviction
   int rack_src[$];
   int rack_due[$];
   bit rel_src_busy[int];
@@ -550,8 +661,14 @@ class tb_l2;
   int prb_data_count[longint unsigned];
   int release_seen_valid[longint unsigned];
 
+  // coverage
+  bit cov_on;
+  tb_probe cov_probes[$];
+  bit dirty_known[longint unsigned];  // held in M by a grant or a write seen completed
+
   function new(tb_model mm);
     m = mm;
+    m.hazard_check = 1;
     cycle = 0;
     reset_state();
   endfunction
@@ -563,6 +680,7 @@ class tb_l2;
     prb_out.delete();
     rel_pending.delete();
     rel_started.delete();
+    rel_noted.delete();
     hold_since = -1;
     rack_src.delete();
     rack_due.delete();
@@ -711,8 +829,13 @@ class tb_l2;
     // release channel
     if (s_rel_valid && s_rel_ready) take_release();
     if (s_rel_valid && s_rel_op == LW_REL_DATA) begin
-      m.line_lost(s_rel_addr >> 6, cycle, cycle, $sformatf("ReleaseData presented in cycle %0d", cycle));
+      m.line_lost(s_rel_addr >> 6, cycle, cycle, $sformatf("ReleaseData presented in cycle %0d", cycle), SC_EVICTION);
+      if (dirty_known.exists(s_rel_addr >> 6)) dirty_known.delete(s_rel_addr >> 6);
       if (!rel_pending.exists(s_rel_addr >> 6)) trace(s_rel_addr >> 6, $sformatf("ReleaseData presented, source %0d", s_rel_source));
+      if (!rel_noted.exists(s_rel_addr >> 6)) begin
+        rel_noted[s_rel_addr >> 6] = 1;
+        m.line_taken(s_rel_addr >> 6, -1, cycle, cycle, 1, $sformatf("line evicted, ReleaseData presented in cycle %0d", cycle));
+      end
       rel_pending[s_rel_addr >> 6] = 1;
       release_seen_valid[s_rel_addr >> 6] = cycle;
       if (rel_block == 2 && hold_since < 0) begin
@@ -734,6 +857,10 @@ class tb_l2;
       p = prb_q.pop_front();
       p.sent_cycle = cycle;
       p.rel_sent = rel_pending.exists(p.line);
+      p.dir_at_send = get_dir(p.line);
+      p.acq_at_send = acq_waiting(p.line) != null;
+      for (int t = 0; t < 2; t++)
+        if (m.resv_v[t] && m.resv_line[t] == p.line && cycle - m.resv_at[t] < 64) p.hold_thr = t;
       trace(p.line, $sformatf("probe op %0d sent", p.op));
       prb_out.push_back(p);
     end
@@ -816,6 +943,7 @@ class tb_l2;
   endfunction
 
   function void release_done(longint unsigned line, bit [511:0] d);
+    if (rel_noted.exists(line)) rel_noted.delete(line);
     image[line] = d;
     dir[line] = 0;
     rel_data_count[line] = (rel_data_count.exists(line) ? rel_data_count[line] : 0) + 1;
@@ -847,7 +975,11 @@ class tb_l2;
     end
     if (dd != 0) dir[line] = (param == 1) ? 1 : 0;
     p.answer_op = op; p.answer_param = param; p.answer_cycle = cycle;
-    m.line_lost(line, p.sent_cycle, cycle, $sformatf("probe sent in cycle %0d and answered in cycle %0d", p.sent_cycle, cycle));
+    m.line_lost(line, p.sent_cycle, cycle, $sformatf("probe sent in cycle %0d and answered in cycle %0d", p.sent_cycle, cycle), SC_PROBE);
+    if (dirty_known.exists(line)) dirty_known.delete(line);
+    if (cov_on) cov_probes.push_back(p);
+    if (param == 0)
+      m.line_taken(line, -1, p.sent_cycle, cycle, 0, $sformatf("probe op %0d sent in cycle %0d and answered with I in cycle %0d", p.op, p.sent_cycle, cycle));
     foreach (prb_out[i]) if (prb_out[i] == p) begin prb_out.delete(i); break; end
     prb_done.push_back(p);
     if (prb_done.size() > 256) void'(prb_done.pop_front());
@@ -869,6 +1001,7 @@ class tb_l2;
     if (g_kind == 2) begin
       g_acq.state = 2;
       dir[g_acq.line] = 2;
+      dirty_known[g_acq.line] = 1;
       g_busy = 0;
       return;
     end
@@ -881,12 +1014,15 @@ class tb_l2;
     gnt_beat_cycle.push_back(cycle);
     gnt_beat_line.push_back(g_acq.line);
     beat_cycle[g_acq.line] = cycle;
+    m.beat_last[g_acq.line] = cycle;
     g_beats_left--;
     if (g_beats_left == 0) begin
       g_acq.state = 2;
       g_acq.last_beat_cycle = cycle;
       dir[g_acq.line] = (g_acq.param == 1) ? 1 : 2;
       granted_ever[g_acq.line] = 1;
+      if (g_acq.param == 3) dirty_known[g_acq.line] = 1;
+      else if (dirty_known.exists(g_acq.line)) dirty_known.delete(g_acq.line);
       g_busy = 0;
     end else begin
       g_beat = !g_beat;

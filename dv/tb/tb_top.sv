@@ -327,6 +327,7 @@ module tb_top;
         l2.observe();
         ptw.observe();
         csr.observe();
+        cover_cycle();
         step_drive();
         if (cyc > max_cycles) $fatal(1, "watchdog: %s ran past %0d cycles", test_name, max_cycles);
         if (core.busy() && cyc - core.last_progress > stall_limit)
@@ -929,14 +930,17 @@ module tb_top;
     drain_and_check(1);
   endtask
 
+  `include "tb_cover.svh"
   `include "tb_spike.svh"
   `include "tb_tests_store.svh"
   `include "tb_tests.svh"
   `include "tb_tests_atomics.svh"
+  `include "tb_tests_order.svh"
 
   // TEST SELECTION
   initial begin
     int seed;
+    bit order_test;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test= given");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -949,11 +953,14 @@ module tb_top;
     l2 = new(model);
     ptw = new(model);
     csr = new();
+    core.cov_on = 1;
+    l2.cov_on = 1;
     l2.trace_line = trace_line >> 6;
     void'($value$plusargs("trace_pa=%h", core.trace_pa));
     objects_ready = 1;
     reset_block(6);
-    run_test(test_name);
+    run_order_test(test_name, order_test);
+    if (!order_test) run_test(test_name);
     $display("PASS %s", test_name);
     $finish;
   end

@@ -1,0 +1,154 @@
+// ORDERING HAZARD TESTS
+// Thread t has an older load of line a and a younger load of line b in flight. The younger
+// load reads b, then b is taken away or written. With the older load still waiting for its
+// fill the younger one must be reported, with the older load already answered nothing may be.
+localparam int HAZARD_PROBE = 0;
+localparam int HAZARD_EVICT = 1;
+localparam int HAZARD_STORE = 2;
+
+function automatic string hazard_name(int kind);
+  case (kind)
+    HAZARD_PROBE: return "order_probe";
+    HAZARD_EVICT: return "order_evict";
+    default:      return "order_store";
+  endcase
+endfunction
+
+task automatic hazard_case(int kind, int t, bit older_open, longint unsigned region);
+  longint unsigned a, b, c;
+  tb_op older, younger;
+  tb_probe p;
+  string name;
+  int u, prior, marks, yrob, start;
+  name = hazard_name(kind);
+  u = 1 - t;
+  a = set_line(region, 3, 0);
+  b = set_line(region, 9, 0);
+  c = set_line(region, 9, 1);
+
+  // line b held by the L1, in way 0 and dirty for the eviction case
+  if (kind == HAZARD_EVICT) begin
+    csr_write(LW_CSR_WAY_MASK_T0, 64'h01);
+    csr_write(LW_CSR_WAY_MASK_T1, 64'h01);
+    make_dirty(t, b + 8, 64'h0f1e_2d3c_4b5a_6978);
+  end else warm_lines(t, '{b});
+  if (older_open) l2.hold_line[line_of(a)] = 1;
+  else warm_lines(t, '{a});
+
+  // older load, then the younger one, neither committed
+  core.auto_commit[t] = 0;
+  set_manual(t, 1);
+  older = ld(t, a + 8, 3);
+  younger = ld(t, b + 16, 3);
+  wait_dispatched(younger);
+  issue_now(older, 0);
+  if (older_open ? !older.wait_late : !older.has_value)
+    $fatal(1, "%s: older load %s answered kind %0d, the case needs %s", name, core.opname(older), older.rsp_kind,
+           older_open ? "a miss" : "data");
+  issue_now(younger, 1);
+  if (!younger.has_value) $fatal(1, "%s: younger load %s answered kind %0d, not data", name, core.opname(younger), younger.rsp_kind);
+  prior = core.ordv_count[t];
+  marks = core.hazard_marks[t];
+  yrob = younger.rob;
+
+  // take the line away or write it
+  case (kind)
+    HAZARD_PROBE: begin
+      p = l2.push_probe(line_of(b), LW_PRB_TON, -1, 0, 3);
+      wait_probe(p);
+    end
+    HAZARD_EVICT: begin
+      void'(ld(u, c + 8, 3));
+      start = cyc;
+      while (!l2.rel_data_count.exists(line_of(b))) begin
+        @(negedge clk);
+        if (cyc - start > 4000) $fatal(1, "%s: thread %0d refill in the set of %h did not evict it", name, u, b);
+      end
+    end
+    default: begin
+      void'(st(u, b + 40, 3, 64'h8877_6655_4433_2211));
+      void'(fence(u));
+      wait_thread_idle(u, name);
+    end
+  endcase
+  wait_cycles(16);
+
+  // The block may report before the L2 model sees the event, the victim choice comes first.
+  if (older_open && core.hazard_marks[t] == marks && core.ordv_count[t] == prior)
+    $fatal(1, "%s: the reference model did not require a report for %s", name, core.opname(younger));
+  if (!older_open && core.hazard_marks[t] != marks)
+    $fatal(1, "%s: the reference model required a report with the older load performed", name);
+
+  // let the older load complete, then commit
+  l2.hold_line.delete();
+  set_manual(t, 0);
+  core.auto_commit[t] = 1;
+  start = cyc;
+  while (core.ordv_count[t] == prior && !(younger.committed && younger.rob == yrob)) begin
+    @(negedge clk);
+    if (cyc - start > 20000) $fatal(1, "%s: younger load rob %0d neither reported nor committed", name, yrob);
+  end
+  if (older_open) begin
+    if (core.ordv_count[t] == prior)
+      $fatal(1, "%s: T%0d rob %0d read line %h before it changed while an older load waited, no order violation", name, t, yrob, b);
+    if (core.last_ordv_rob[t] != yrob)
+      $fatal(1, "%s: order violation named T%0d rob %0d, expected the younger load rob %0d", name, t, core.last_ordv_rob[t], yrob);
+  end else if (core.ordv_count[t] != prior)
+    $fatal(1, "%s: order violation for T%0d rob %0d with the older load already performed", name, t, core.last_ordv_rob[t]);
+  wait_core_idle(name);
+  if (kind == HAZARD_EVICT) begin
+    csr_write(LW_CSR_WAY_MASK_T0, 64'hFF);
+    csr_write(LW_CSR_WAY_MASK_T1, 64'hFF);
+  end
+  $display("%s: T%0d older load %s, %0d order violation(s), last rob %0d, younger rob %0d", name, t,
+           older_open ? "waiting" : "performed", core.ordv_count[t] - prior, core.last_ordv_rob[t], yrob);
+endtask
+
+task automatic t_order_hazard(int kind, int t);
+  hazard_case(kind, t, 1, priv_base(t) + 64'h30_0000);
+  hazard_case(kind, t, 0, priv_base(t) + 64'h38_0000);
+endtask
+
+// MSHR TARGETS
+// Nine loads of one thread to a line whose grant is held. A thread fills at most seven target
+// slots of one MSHR, so at most seven may be answered miss and the rest replay mshr_quota.
+task automatic t_mshr_targets();
+  tb_op lds[$];
+  longint unsigned x;
+  int misses, quota;
+  for (int t = 0; t < 2; t++) begin
+    x = priv_base(t) + 64'h3c_0000;
+    l2.hold_line[line_of(x)] = 1;
+    lds.delete();
+    for (int i = 0; i < 9; i++) lds.push_back(ld(t, x + longint'(8 * (i % 8)), 3));
+    wait_cycles(300);
+    misses = 0;
+    quota = 0;
+    foreach (lds[i]) begin
+      if (lds[i].wait_late) misses++;
+      if (lds[i].kinds_seen & (1 << LW_RSP_REPLAY)) quota++;
+    end
+    $display("mshr_targets: T%0d %0d loads waiting on the held line, %0d replayed", t, misses, quota);
+    if (misses > 7) $fatal(1, "mshr_targets: T%0d has %0d loads on one MSHR, at most 7 target slots allowed", t, misses);
+    if (quota == 0 || core.rpl[t][LW_RPL_QUOTA] == 0)
+      $fatal(1, "mshr_targets: T%0d never replayed mshr_quota with nine loads on one held line", t);
+    l2.hold_line.delete();
+    wait_core_idle("mshr targets");
+  end
+endtask
+
+// TEST TABLE
+task automatic run_order_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "order_probe": t_order_hazard(HAZARD_PROBE, 0);
+    "order_evict": t_order_hazard(HAZARD_EVICT, 0);
+    "order_store": t_order_hazard(HAZARD_STORE, 1);
+    "mshr_targets": t_mshr_targets();
+    default: begin
+      found = 0;
+      return;
+    end
+  endcase
+  drain_and_check();
+endtask
