@@ -89,6 +89,22 @@ each thread or a virtual core writes. It predicts or checks the following.
 * Order violations. A report must name an uncommitted load of the thread, at most once,
   and never after a flush. In ``st_ld_violation`` every report must also be explained by an
   older overlapping store that resolved after the load took its address.
+* Ordering hazards. The model decides from the ports when the hazard rule of the interface
+  specification requires a report. A line is taken away when a probe of it is answered
+  with I, in the window from the probe's transfer to its answer, or when its ReleaseData is
+  first presented. It is written by the other thread when a store of that thread to the
+  line has committed and the thread then commits a FENCE or gets an atomic answered, in the
+  window from the commit to that cycle. A load that had its value from the line before the
+  window opened must be reported when an older load of its thread was still unperformed at
+  the end of the window. The older load is unperformed when it has no value, was not issued
+  before that cycle with its response still to come, and, after a miss answer, has seen no
+  grant beat of its line since the issue. Such a load fails the run if it is committed
+  without a report. Every other report that names a live load is still accepted, because
+  the block may report earlier than the ports can show.
+* Hazard limits. Loads whose bytes may come from their own thread's stores are left out (an
+  older overlapping store still in the SQ, or a committed store of the thread not yet known
+  to be written). Clean evictions are silent at the ports, and writes by an SC or AMO of
+  the other thread are not counted as stores, so neither requires a report.
 * Shared locations. Words written by another thread or by a virtual core are monotonic
   counters with one writer. Loads of them are checked for CoRR at commit and must not
   return a value that was never made visible. Litmus tests check their own outcome sets.
@@ -299,6 +315,64 @@ random_a1, random_a2         random traffic as in s1 and s3 with 8% and 12% atom
                              as LR/SC pairs, misaligned atomics at a low rate, probes
 ============================ ===================================================================
 
+Functional coverage
+-------------------
+
+The covergroups sit in their own include of ``tb_top``. The core and L2 models queue an
+event for every transfer they check, and the testbench samples the covergroups from that
+queue once per cycle. Thread bins are the automatic ones, so a point reads, for example,
+``cg_replay.x.bank_x_auto_1`` for a bank replay of thread 1. ``dv/coverage/points.txt``
+lists every declared bin with the test whose own run must hit it, or ``*`` for any run.
+
+================= =========================== ====================================================
+Covergroup        Sampled at                  Points
+================= =========================== ====================================================
+``cg_replay``     load replay                 cause by thread
+``cg_exception``  load or store response      exception cause by load, store or atomic
+``cg_load_shape`` load response               size by sign, and half, word and double sizes by
+                                              sign by alignment (aligned, inside the line,
+                                              crossing it)
+``cg_forward``    load data or fwd_partial    no own store, full and partial cover by an SQ
+                                              store, full and partial cover by committed bytes
+                                              not yet known to be written, by thread
+``cg_mshr``       miss or mshr_quota replay   primary miss, secondary merge, refusal with the
+                                              thread's seven targets of the line taken, other
+                                              refusal, by thread
+``cg_fill``       load response               data from an arrived beat and miss for a beat not
+                                              yet arrived, while the line's grant is between
+                                              its beats
+``cg_probe``      probe answer                op by line state (I, S, E, M), op by crossing
+                                              (none, an acquire not yet granted, a started
+                                              ReleaseData)
+``cg_amo``        AMO answer                  function by size by line state at issue
+``cg_sc``         SC answer                   success and each failure the reservation rules
+                                              explain (no reservation, another line, probe,
+                                              eviction, write by the other thread), by thread
+``cg_lr_hold``    probe answer                a probe of a line held by an LR that ends with
+                                              the SC, or waits 40 cycles or more without one
+``cg_order``      order violation             store-load violation or ordering hazard, by thread
+``cg_hazard``     required report             probe, eviction or store of the other thread, by
+                                              thread
+================= =========================== ====================================================
+
+Line states are those the L2 model knows. M is known from an M grant, or from an SC, an AMO or
+a drained store of the line seen completed, so a line written without such a sign counts as E.
+A miss is secondary when a miss of the line is still open or an acquire of it is outstanding.
+The model does not tell which of floor, cap or fair share refused an MSHR, so refusals are
+split only by the targets rule.
+
+Two tests in the same include as the ordering hazard tests reach bins that no other test hit:
+
+============================ ===================================================================
+Test                         What it checks
+============================ ===================================================================
+mshr_targets                 nine loads of one thread to a line whose grant is held, on each
+                             thread, at most seven answered miss and at least one
+                             ``mshr_quota`` replay
+sc_fail_thread1              an SC of thread 1 answers 1 after a toN probe, after a drained
+                             store of thread 0 and after an eviction by a thread-0 refill
+============================ ===================================================================
+
 Spike replay
 ------------
 
@@ -482,6 +556,32 @@ last grant beat with one byte flipped  ``merge_last_beat``              load val
 walker answers the next PPN            ``utlb_walk``                    load value differs
                                                                         from the model
 ====================================== ================================ =====================
+
+Ordering hazard tests
+---------------------
+
+These tests are in their own include of the testbench. In each case a thread has an older load
+of a line whose grant the L2 model holds back and a younger load that hits a second line.
+Once the younger load has its data, that line is taken away or written, and the younger load
+must be reported with its own ROB id before it can commit. Each test then repeats the case
+with the older load answered data first, and the same event must then give no report. The
+report may come before the L2 model sees the event (for example at the victim choice), so the
+tests wait for the report or the commit of the younger load and do not bound the delay.
+
+============================ ===================================================================
+Test                         What it checks
+============================ ===================================================================
+order_probe                  a toN probe takes the younger load's line from E, thread 0 first,
+                             then thread 1
+order_evict                  the younger load's line is dirty in way 0 with both way masks at
+                             0x01, and a refill of the other thread in its set evicts it (its
+                             ReleaseData is seen), thread 0 first
+order_store                  the other thread stores to another word of the younger load's line
+                             and commits a FENCE, thread 1 first
+============================ ===================================================================
+
+The planted bug ``m035`` drops the probe notification. ``order_probe`` fails on it on its fixed
+seed, because the younger load reaches commit without a report.
 
 Cover points
 ------------
@@ -682,9 +782,9 @@ catch it.
 Not covered yet
 ---------------
 
-* No functional coverage is collected. Bank replays, way choice, MSHR floor and cap, the
-  write-back buffer share and bank fairness are not observed directly, only through the
-  isolation and fairness figures.
+* Functional coverage sees the ports only. Way choice, which of the MSHR floor, cap and
+  fair share refused a miss, the write-back buffer share and bank fairness are not observed
+  directly, only through the isolation and fairness figures.
 * Whether a probe met a locked line is inferred from its timing against the AMO's issue
   and answer. The lock itself is not visible at the ports. Busy replays are counted and
   printed by ``probe_locked_line`` but not required.
@@ -692,9 +792,10 @@ Not covered yet
   the word. The lock and pin exclusion itself is asserted in every top-level test.
 * ``lrsc_spin_probe`` stops at a watchdog of 200,000 cycles. The specification states no
   cycle bound for a spin of this size, only the per-probe wait of 128 cycles.
-* Ordering-hazard reports after probes and evictions are accepted whenever they name a
-  live load. Whether a required report is missing is caught only through CoRR and stale
-  values reaching commit.
+* Ordering-hazard reports are required only in the windows the ports show. After a clean
+  eviction, a write by the other thread's SC or AMO, or for a load that may have read its own
+  thread's stores, a missing report is caught only through CoRR and stale values reaching
+  commit.
 * The sum of both threads' CSB occupancy is not checked, because the two counters are read
   in different cycles.
 * Whether a secondary miss merged at a given cycle is seen only through its answer (miss and
@@ -715,14 +816,7 @@ Not covered yet
   apart at the ports from a probe that takes the same dirty line from the cache, because
   both answer ProbeAckData. It is checked only for its consequences (no ReleaseData
   afterwards and the final image).
-* The testbench has been run in Verilator and in the simulator, without coverage
-  collection in either.
-* The reference model does not yet apply the commit slot ordering rule of the interface
-  specification, and no directed test commits a flagged load together with a younger
-  store of its thread. Random tests pair load and store commits of one thread only in
-  the throughput runs. The rule is checked in the LSQ unit testbench, whose core model
-  presents younger operations behind a flagged load or a FENCE that may be refused, and
-  by the LSQ checker, which orders the slots from each store's LQ position at dispatch.
+* Functional coverage has been collected in Verilator only.
 * The reference model does not predict ``iss_ld_ready[1]``, so the refill cycle of the
   store micro-TLB and the first cycle a reissued store hits are checked only in the DTLB
   unit testbench, together with superpage entries, read permission for LR, and the clear

@@ -732,11 +732,15 @@ class tb_core;
   endfunction
 
   // The block may report a load before the L2 model sees the event, and the flush may have
-  // cleared the load by then, so recent reports are kept for the hazard coverage.
+  // cleared the load by then, so recent reports are kept for the hazard coverage. A victim is
+  // chosen before its refill is granted, so a report up to 128 cycles before the ReleaseData
+  // counts for the eviction.
   function void early_reports(int t, longint unsigned line, int since, int now, int kind);
+    int from;
+    from = kind == 1 ? since - 128 : since;
     for (int i = 0; i < rep_op.size(); i++) begin
       if (rep_op[i].thr != t || rep_line[i] != line || rep_value[i] >= since) continue;
-      if (rep_cycle[i] < since || rep_cycle[i] > now) continue;
+      if (rep_cycle[i] < from || rep_cycle[i] > now) continue;
       hazard_reports[t]++;
       if (cov_on) begin
         cov_push(CE_ORDV, rep_op[i], ORDV_HAZARD);

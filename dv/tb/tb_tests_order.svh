@@ -104,9 +104,13 @@ task automatic hazard_case(int kind, int t, bit older_open, longint unsigned reg
            older_open ? "waiting" : "performed", core.ordv_count[t] - prior, core.last_ordv_rob[t], yrob);
 endtask
 
-task automatic t_order_hazard(int kind, int t);
-  hazard_case(kind, t, 1, priv_base(t) + 64'h30_0000);
-  hazard_case(kind, t, 0, priv_base(t) + 64'h38_0000);
+task automatic t_order_hazard(int kind, int first);
+  for (int k = 0; k < 2; k++) begin
+    int t;
+    t = k ^ first;
+    hazard_case(kind, t, 1, priv_base(t) + 64'h30_0000);
+    hazard_case(kind, t, 0, priv_base(t) + 64'h38_0000);
+  end
 endtask
 
 // MSHR TARGETS
@@ -137,6 +141,53 @@ task automatic t_mshr_targets();
   end
 endtask
 
+// THREAD 1 RESERVATIONS
+// The reservation of thread 1 is cleared by a probe, by thread 0's drained store and by an
+// eviction through thread 0's refill, so each SC must answer 1.
+task automatic t_sc_fail_thread1();
+  for (int v = 0; v < 3; v++) begin
+    longint unsigned x, a;
+    tb_op lr, sc;
+    tb_probe p;
+    int start;
+    x = set_line(priv_base(1) + 64'h3e_0000, 20 + v, 0);
+    a = x + 16;
+    if (v == 2) begin
+      csr_write(LW_CSR_WAY_MASK_T0, 64'h01);
+      csr_write(LW_CSR_WAY_MASK_T1, 64'h01);
+    end
+    make_dirty(1, x + 48, rnd64());
+    lr = atomic(1, K_LR, a, 3, 0);
+    expect_done(lr, "sc_fail_thread1");
+    case (v)
+      0: begin
+        p = l2.push_probe(line_of(x), LW_PRB_TON, -1, 0, 3);
+        wait_probe(p);
+      end
+      1: begin
+        void'(st(0, x + 32, 3, rnd64()));
+        void'(fence(0));
+        wait_thread_idle(0, "sc_fail_thread1");
+      end
+      default: begin
+        void'(ld(0, set_line(priv_base(0) + 64'h3e_0000, 20 + v, 1), 3));
+        start = cyc;
+        while (!l2.release_seen_valid.exists(line_of(x))) begin
+          @(negedge clk);
+          if (cyc - start > 4000) $fatal(1, "sc_fail_thread1: thread 0 refill did not evict %h", x);
+        end
+        wait_thread_idle(0, "sc_fail_thread1");
+      end
+    endcase
+    sc = atomic(1, K_SC, a, 3, rnd64());
+    expect_done(sc, "sc_fail_thread1");
+    if (sc.value != 1) $fatal(1, "sc_fail_thread1: %s returned %0d after case %0d cleared the reservation", core.opname(sc), sc.value, v);
+  end
+  csr_write(LW_CSR_WAY_MASK_T0, 64'hFF);
+  csr_write(LW_CSR_WAY_MASK_T1, 64'hFF);
+  $display("sc_fail_thread1: SC of thread 1 failed after a probe, a store of thread 0 and an eviction");
+endtask
+
 // TEST TABLE
 task automatic run_order_test(string name, output bit found);
   found = 1;
@@ -145,6 +196,7 @@ task automatic run_order_test(string name, output bit found);
     "order_evict": t_order_hazard(HAZARD_EVICT, 0);
     "order_store": t_order_hazard(HAZARD_STORE, 1);
     "mshr_targets": t_mshr_targets();
+    "sc_fail_thread1": t_sc_fail_thread1();
     default: begin
       found = 0;
       return;
