@@ -361,7 +361,8 @@ A miss is secondary when a miss of the line is still open or an acquire of it is
 The model does not tell which of floor, cap or fair share refused an MSHR, so refusals are
 split only by the targets rule.
 
-Two tests in the same include as the ordering hazard tests reach bins that no other test hit:
+Four tests in the same include as the ordering hazard tests reach bins that no directed test
+hit before:
 
 ============================ ===================================================================
 Test                         What it checks
@@ -371,6 +372,10 @@ mshr_targets                 nine loads of one thread to a line whose grant is h
                              ``mshr_quota`` replay
 sc_fail_thread1              an SC of thread 1 answers 1 after a toN probe, after a drained
                              store of thread 0 and after an eviction by a thread-0 refill
+amo_hit_states               the nine AMO functions in W and D on lines held in E and in M, no
+                             acquire for either
+probe_tos_release            a toS probe sent while a started ReleaseData is held waits for it
+                             and is answered ProbeAck with I
 ============================ ===================================================================
 
 Spike replay

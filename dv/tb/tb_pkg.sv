@@ -639,6 +639,7 @@ class tb_l2;
   int hold_max = 48;       // the L2 must sink releases, so a ReleaseData hold is bounded
   int hold_since = -1;
   bit probe_on_hold = 0;
+  int hold_probe_op = LW_PRB_TON;
   tb_probe hold_probe;
   int vc_write_pm = 0;     // per mille per cycle
   int vc_probe_pm = 0;
@@ -840,7 +841,7 @@ class tb_l2;
       release_seen_valid[s_rel_addr >> 6] = cycle;
       if (rel_block == 2 && hold_since < 0) begin
         hold_since = cycle;
-        if (probe_on_hold) hold_probe = push_probe(s_rel_addr >> 6, LW_PRB_TON, -1, 0, 3);
+        if (probe_on_hold) hold_probe = push_probe(s_rel_addr >> 6, hold_probe_op, -1, 0, 3);
       end
     end
     if (rel_block == 2 && hold_since >= 0 && cycle - hold_since >= hold_max) begin

@@ -188,6 +188,55 @@ task automatic t_sc_fail_thread1();
   $display("sc_fail_thread1: SC of thread 1 failed after a probe, a store of thread 0 and an eviction");
 endtask
 
+// AMO ON HIT LINES
+// Every function and size on a line held in E and on a line held in M, no acquire for either.
+task automatic t_amo_hit_states();
+  int idx;
+  idx = 0;
+  for (int state = 2; state < 4; state++)
+    for (int sz = 2; sz < 4; sz++)
+      for (int f = 0; f <= LW_AMO_MAXU; f++) begin
+        longint unsigned x, a;
+        tb_op op;
+        int t, prior;
+        t = idx % 2;
+        x = priv_base(t) + 64'h3f_0000 + longint'(idx) * 64;
+        a = x + longint'(sz == 2 ? 4 * rnd(14) : 8 * rnd(7));
+        line_state(t, x, state);
+        prior = acq_n(a);
+        op = atomic(t, K_AMO, a, sz, rnd64(), f);
+        expect_done(op, "amo_hit_states");
+        expect_acquire(a, state, prior, "amo_hit_states");
+        idx++;
+      end
+  $display("amo_hit_states: %0d AMOs on E and M lines, no acquire", idx);
+endtask
+
+// PROBE TOS ACROSS A RELEASE
+// A toS probe sent while a started ReleaseData is held must wait for it and answer ProbeAck.
+task automatic t_probe_tos_release();
+  longint unsigned x;
+  tb_probe p;
+  bit seen;
+  x = set_line(priv_base(0) + 64'h3d_0000, 12, 0);
+  make_dirty(0, x + 8, 64'h1357_2468_1357_2468);
+  l2.probe_on_hold = 1;
+  l2.hold_probe_op = LW_PRB_TOS;
+  l2.hold_probe = null;
+  l2.rel_block = 2;
+  evict_line(x, 0, seen);
+  if (!seen || l2.hold_probe == null) $fatal(1, "probe_tos_release: dirty line %h never presented ReleaseData", x);
+  p = l2.hold_probe;
+  wait_probe(p);
+  l2.probe_on_hold = 0;
+  l2.hold_probe_op = LW_PRB_TON;
+  l2.rel_block = 0;
+  wait_core_idle("probe tos release");
+  if (!p.rel_sent) $fatal(1, "probe_tos_release: the probe did not cross the held ReleaseData");
+  if (p.answer_op != LW_REL_PACK) $fatal(1, "probe_tos_release: probe answered op %0d, not ProbeAck", p.answer_op);
+  $display("probe_tos_release: toS sent in cycle %0d across a held ReleaseData, ProbeAck in cycle %0d", p.sent_cycle, p.answer_cycle);
+endtask
+
 // TEST TABLE
 task automatic run_order_test(string name, output bit found);
   found = 1;
@@ -197,6 +246,8 @@ task automatic run_order_test(string name, output bit found);
     "order_store": t_order_hazard(HAZARD_STORE, 1);
     "mshr_targets": t_mshr_targets();
     "sc_fail_thread1": t_sc_fail_thread1();
+    "amo_hit_states": t_amo_hit_states();
+    "probe_tos_release": t_probe_tos_release();
     default: begin
       found = 0;
       return;
