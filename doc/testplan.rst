@@ -315,69 +315,6 @@ random_a1, random_a2         random traffic as in s1 and s3 with 8% and 12% atom
                              as LR/SC pairs, misaligned atomics at a low rate, probes
 ============================ ===================================================================
 
-Functional coverage
--------------------
-
-The covergroups sit in their own include of ``tb_top``. The core and L2 models queue an
-event for every transfer they check, and the testbench samples the covergroups from that
-queue once per cycle. Thread bins are the automatic ones, so a point reads, for example,
-``cg_replay.x.bank_x_auto_1`` for a bank replay of thread 1. ``dv/coverage/points.txt``
-lists every declared bin with the test whose own run must hit it, or ``*`` for any run.
-
-================= =========================== ====================================================
-Covergroup        Sampled at                  Points
-================= =========================== ====================================================
-``cg_replay``     load replay                 cause by thread
-``cg_exception``  load or store response      exception cause by load, store or atomic
-``cg_load_shape`` load response               size by sign, and half, word and double sizes by
-                                              sign by alignment (aligned, inside the line,
-                                              crossing it)
-``cg_forward``    load data or fwd_partial    no own store, full and partial cover by an SQ
-                                              store, full and partial cover by committed bytes
-                                              not yet known to be written, by thread
-``cg_mshr``       miss or mshr_quota replay   primary miss, secondary merge, refusal with the
-                                              thread's seven targets of the line taken, other
-                                              refusal, by thread
-``cg_fill``       load response               data from an arrived beat and miss for a beat not
-                                              yet arrived, while the line's grant is between
-                                              its beats
-``cg_probe``      probe answer                op by line state (I, S, E, M), op by crossing
-                                              (none, an acquire not yet granted, a started
-                                              ReleaseData)
-``cg_amo``        AMO answer                  function by size by line state at issue
-``cg_sc``         SC answer                   success and each failure the reservation rules
-                                              explain (no reservation, another line, probe,
-                                              eviction, write by the other thread), by thread
-``cg_lr_hold``    probe answer                a probe of a line held by an LR that ends with
-                                              the SC, or waits 40 cycles or more without one
-``cg_order``      order violation             store-load violation or ordering hazard, by thread
-``cg_hazard``     required report             probe, eviction or store of the other thread, by
-                                              thread
-================= =========================== ====================================================
-
-Line states are those the L2 model knows. M is known from an M grant, or from an SC, an AMO or
-a drained store of the line seen completed, so a line written without such a sign counts as E.
-A miss is secondary when a miss of the line is still open or an acquire of it is outstanding.
-The model does not tell which of floor, cap or fair share refused an MSHR, so refusals are
-split only by the targets rule.
-
-Four tests in the same include as the ordering hazard tests reach bins that no directed test
-hit before:
-
-============================ ===================================================================
-Test                         What it checks
-============================ ===================================================================
-mshr_targets                 nine loads of one thread to a line whose grant is held, on each
-                             thread, at most seven answered miss and at least one
-                             ``mshr_quota`` replay
-sc_fail_thread1              an SC of thread 1 answers 1 after a toN probe, after a drained
-                             store of thread 0 and after an eviction by a thread-0 refill
-amo_hit_states               the nine AMO functions in W and D on lines held in E and in M, no
-                             acquire for either
-probe_tos_release            a toS probe sent while a started ReleaseData is held waits for it
-                             and is answered ProbeAck with I
-============================ ===================================================================
-
 Spike replay
 ------------
 
@@ -568,9 +505,9 @@ Ordering hazard tests
 These tests are in their own include of the testbench. In each case a thread has an older load
 of a line whose grant the L2 model holds back and a younger load that hits a second line.
 Once the younger load has its data, that line is taken away or written, and the younger load
-must be reported with its own ROB id before it can commit. Each test then repeats the case
-with the older load answered data first, and the same event must then give no report. The
-report may come before the L2 model sees the event (for example at the victim choice), so the
+must be reported with its own ROB id before it can commit. The case is then repeated with
+the older load answered data first, and the same event must give no report. Every test runs
+both cases on both threads. The report may come before the L2 model sees the event (for example at the victim choice), so the
 tests wait for the report or the commit of the younger load and do not bound the delay.
 
 ============================ ===================================================================
@@ -605,6 +542,69 @@ the last grant beat (``merge_last_beat``), both probe answers across the drain s
 both an Upgrade and an eviction of the S line across the victim sweep. Each Spike replay
 fails when no operation was issued ahead of an older one. Random tests and Spike replays
 print their counts of order violations, flushes and acquires.
+
+Functional coverage
+-------------------
+
+The covergroups sit in their own include of ``tb_top``. The core and L2 models queue an
+event for every transfer they check, and the testbench samples the covergroups from that
+queue once per cycle. Thread bins are the automatic ones, so a point reads, for example,
+``cg_replay.x.bank_x_auto_1`` for a bank replay of thread 1. ``dv/coverage/points.txt``
+lists every declared bin with the test whose own run must hit it, or ``*`` for any run.
+
+================= =========================== ====================================================
+Covergroup        Sampled at                  Points
+================= =========================== ====================================================
+``cg_replay``     load replay                 cause by thread
+``cg_exception``  load or store response      exception cause by load, store or atomic
+``cg_load_shape`` load response               size by sign, and half, word and double sizes by
+                                              sign by alignment (aligned, inside the line,
+                                              crossing it)
+``cg_forward``    load data or fwd_partial    no own store, full and partial cover by an SQ
+                                              store, full and partial cover by committed bytes
+                                              not yet known to be written, by thread
+``cg_mshr``       miss or mshr_quota replay   primary miss, secondary merge, refusal with the
+                                              thread's seven targets of the line taken, other
+                                              refusal, by thread
+``cg_fill``       load response               data from an arrived beat and miss for a beat not
+                                              yet arrived, while the line's grant is between
+                                              its beats
+``cg_probe``      probe answer                op by line state (I, S, E, M), op by crossing
+                                              (none, an acquire not yet granted, a started
+                                              ReleaseData)
+``cg_amo``        AMO answer                  function by size by line state at issue
+``cg_sc``         SC answer                   success and each failure the reservation rules
+                                              explain (no reservation, another line, probe,
+                                              eviction, write by the other thread), by thread
+``cg_lr_hold``    probe answer                a probe of a line held by an LR that ends with
+                                              the SC, or waits 40 cycles or more without one
+``cg_order``      order violation             store-load violation or ordering hazard, by thread
+``cg_hazard``     required report             probe, eviction or store of the other thread, by
+                                              thread
+================= =========================== ====================================================
+
+Line states are those the L2 model knows. M is known from an M grant, or from an SC, an AMO or
+a drained store of the line seen completed, so a line written without such a sign counts as E.
+A miss is secondary when a miss of the line is still open or an acquire of it is outstanding.
+The model does not tell which of floor, cap or fair share refused an MSHR, so refusals are
+split only by the targets rule.
+
+Four tests in the same include as the ordering hazard tests reach bins that no directed test
+hit before:
+
+============================ ===================================================================
+Test                         What it checks
+============================ ===================================================================
+mshr_targets                 nine loads of one thread to a line whose grant is held, on each
+                             thread, at most seven answered miss and at least one
+                             ``mshr_quota`` replay
+sc_fail_thread1              an SC of thread 1 answers 1 after a toN probe, after a drained
+                             store of thread 0 and after an eviction by a thread-0 refill
+amo_hit_states               the nine AMO functions in W and D on lines held in E and in M, no
+                             acquire for either
+probe_tos_release            a toS probe sent while a started ReleaseData is held waits for it
+                             and is answered ProbeAck with I
+============================ ===================================================================
 
 Multi-core litmus runs
 ----------------------
