@@ -92,7 +92,8 @@ each thread or a virtual core writes. It predicts or checks the following.
 * Ordering hazards. The model decides from the ports when the hazard rule of the interface
   specification requires a report. A line is taken away when a probe of it is answered
   with I, in the window from the probe's transfer to its answer, or when its ReleaseData is
-  first presented. It is written by the other thread when a store of that thread to the
+  first presented. A clean eviction is silent, and is seen only when the L1 acquires the
+  line from I while the L2 directory still gives it to the L1. It is written by the other thread when a store of that thread to the
   line has committed and the thread then commits a FENCE or gets an atomic answered, in the
   window from the commit to that cycle. A load that had its value from the line before the
   window opened must be reported when an older load of its thread was still unperformed at
@@ -103,8 +104,8 @@ each thread or a virtual core writes. It predicts or checks the following.
   the block may report earlier than the ports can show.
 * Hazard limits. Loads whose bytes may come from their own thread's stores are left out (an
   older overlapping store still in the SQ, or a committed store of the thread not yet known
-  to be written). Clean evictions are silent at the ports, and writes by an SC or AMO of
-  the other thread are not counted as stores, so neither requires a report.
+  to be written). Writes by an SC or AMO of the other thread are not counted as stores, so
+  they require no report.
 * Shared locations. Words written by another thread or by a virtual core are monotonic
   counters with one writer. Loads of them are checked for CoRR at commit and must not
   return a value that was never made visible. Litmus tests check their own outcome sets.
@@ -515,9 +516,10 @@ Test                         What it checks
 ============================ ===================================================================
 order_probe                  a toN probe takes the younger load's line from E, thread 0 first,
                              then thread 1
-order_evict                  the younger load's line is dirty in way 0 with both way masks at
-                             0x01, and a refill of the other thread in its set evicts it (its
-                             ReleaseData is seen), thread 0 first
+order_evict                  the younger load's line sits in way 0 with both way masks at 0x01,
+                             and a refill of the other thread in its set evicts it, thread 0
+                             first, once dirty (its ReleaseData is seen) and once clean (the
+                             other thread then loads the line, which sends GetS)
 order_store                  the other thread stores to another word of the younger load's line
                              and commits a FENCE, thread 1 first
 ============================ ===================================================================
@@ -798,9 +800,9 @@ Not covered yet
 * ``lrsc_spin_probe`` stops at a watchdog of 200,000 cycles. The specification states no
   cycle bound for a spin of this size, only the per-probe wait of 128 cycles.
 * Ordering-hazard reports are required only in the windows the ports show. After a clean
-  eviction, a write by the other thread's SC or AMO, or for a load that may have read its own
-  thread's stores, a missing report is caught only through CoRR and stale values reaching
-  commit.
+  eviction of a line that is not acquired again while the older load waits, a write by the
+  other thread's SC or AMO, or for a load that may have read its own thread's stores, a
+  missing report is caught only through CoRR and stale values reaching commit.
 * The sum of both threads' CSB occupancy is not checked, because the two counters are read
   in different cycles.
 * Whether a secondary miss merged at a given cycle is seen only through its answer (miss and

@@ -884,6 +884,9 @@ class tb_l2;
     if (rel_pending.exists(line) && probe_out_line(line) == null)
       protocol($sformatf("acquire for line %h while its release is pending", line << 6));
     d = get_dir(line);
+    // A line acquired from I that the directory still gives to this L1 was dropped silently.
+    if (s_acq_op != LW_ACQ_UPGRADE && d != 0)
+      m.line_taken(line, -1, cycle, cycle, 1, $sformatf("clean line dropped, acquired again in cycle %0d", cycle));
     if (s_acq_op == LW_ACQ_UPGRADE && d == 2 && probe_out_line(line) == null)
       protocol($sformatf("Upgrade for line %h held in E or M", line << 6));
     a = new();

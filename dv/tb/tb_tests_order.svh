@@ -5,11 +5,12 @@
 localparam int HAZARD_PROBE = 0;
 localparam int HAZARD_EVICT = 1;
 localparam int HAZARD_STORE = 2;
+localparam int HAZARD_CLEAN = 3;   // clean eviction, seen when the line is acquired again
 
 function automatic string hazard_name(int kind);
   case (kind)
     HAZARD_PROBE: return "order_probe";
-    HAZARD_EVICT: return "order_evict";
+    HAZARD_EVICT, HAZARD_CLEAN: return "order_evict";
     default:      return "order_store";
   endcase
 endfunction
@@ -27,11 +28,12 @@ task automatic hazard_case(int kind, int t, bit older_open, longint unsigned reg
   c = set_line(region, 9, 1);
 
   // line b held by the L1, in way 0 and dirty for the eviction case
-  if (kind == HAZARD_EVICT) begin
+  if (kind == HAZARD_EVICT || kind == HAZARD_CLEAN) begin
     csr_write(LW_CSR_WAY_MASK_T0, 64'h01);
     csr_write(LW_CSR_WAY_MASK_T1, 64'h01);
-    make_dirty(t, b + 8, 64'h0f1e_2d3c_4b5a_6978);
-  end else warm_lines(t, '{b});
+  end
+  if (kind == HAZARD_EVICT) make_dirty(t, b + 8, 64'h0f1e_2d3c_4b5a_6978);
+  else warm_lines(t, '{b});
   if (older_open) l2.hold_line[line_of(a)] = 1;
   else warm_lines(t, '{a});
 
@@ -65,6 +67,17 @@ task automatic hazard_case(int kind, int t, bit older_open, longint unsigned reg
         if (cyc - start > 4000) $fatal(1, "%s: thread %0d refill in the set of %h did not evict it", name, u, b);
       end
     end
+    HAZARD_CLEAN: begin
+      tb_op refill, again;
+      int acquires;
+      acquires = l2.acq_count[line_of(b)];
+      refill = ld(u, c + 8, 3);
+      wait_value(refill);
+      again = ld(u, b + 24, 3);
+      wait_value(again);
+      if (l2.acq_count[line_of(b)] == acquires)
+        $fatal(1, "%s: thread %0d refill in the set of %h did not evict the clean line", name, u, b);
+    end
     default: begin
       void'(st(u, b + 40, 3, 64'h8877_6655_4433_2211));
       void'(fence(u));
@@ -96,20 +109,21 @@ task automatic hazard_case(int kind, int t, bit older_open, longint unsigned reg
   end else if (core.ordv_count[t] != prior)
     $fatal(1, "%s: order violation for T%0d rob %0d with the older load already performed", name, t, core.last_ordv_rob[t]);
   wait_core_idle(name);
-  if (kind == HAZARD_EVICT) begin
+  if (kind == HAZARD_EVICT || kind == HAZARD_CLEAN) begin
     csr_write(LW_CSR_WAY_MASK_T0, 64'hFF);
     csr_write(LW_CSR_WAY_MASK_T1, 64'hFF);
   end
-  $display("%s: T%0d older load %s, %0d order violation(s), last rob %0d, younger rob %0d", name, t,
-           older_open ? "waiting" : "performed", core.ordv_count[t] - prior, core.last_ordv_rob[t], yrob);
+  $display("%s%s: T%0d older load %s, %0d order violation(s), last rob %0d, younger rob %0d", name,
+           kind == HAZARD_CLEAN ? " (clean line)" : "", t, older_open ? "waiting" : "performed",
+           core.ordv_count[t] - prior, core.last_ordv_rob[t], yrob);
 endtask
 
 task automatic t_order_hazard(int kind, int first);
   for (int k = 0; k < 2; k++) begin
     int t;
     t = k ^ first;
-    hazard_case(kind, t, 1, priv_base(t) + 64'h30_0000);
-    hazard_case(kind, t, 0, priv_base(t) + 64'h38_0000);
+    hazard_case(kind, t, 1, priv_base(t) + 64'h30_0000 + longint'(kind) * 64'h1_0000);
+    hazard_case(kind, t, 0, priv_base(t) + 64'h38_0000 + longint'(kind) * 64'h1_0000);
   end
 endtask
 
@@ -242,7 +256,10 @@ task automatic run_order_test(string name, output bit found);
   found = 1;
   case (name)
     "order_probe": t_order_hazard(HAZARD_PROBE, 0);
-    "order_evict": t_order_hazard(HAZARD_EVICT, 0);
+    "order_evict": begin
+      t_order_hazard(HAZARD_EVICT, 0);
+      t_order_hazard(HAZARD_CLEAN, 0);
+    end
     "order_store": t_order_hazard(HAZARD_STORE, 1);
     "mshr_targets": t_mshr_targets();
     "sc_fail_thread1": t_sc_fail_thread1();
