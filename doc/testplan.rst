@@ -591,6 +591,9 @@ A miss is secondary when a miss of the line is still open or an acquire of it is
 The model does not tell which of floor, cap or fair share refused an MSHR, so refusals are
 split only by the targets rule.
 
+The covergroups declare 257 bins. In ``make test COVERAGE=1`` on the top-level test list, each
+bin was hit by the run of the test that ``points.txt`` names for it.
+
 Four tests in the same include as the ordering hazard tests reach bins that no directed test
 hit before:
 
