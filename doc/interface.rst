@@ -231,7 +231,7 @@ late_valid         out 1             a late answer
 late_kind          out 1             late kind
 late_thread        out 1             thread
 late_rob           out ROB_W         ROB id
-late_lq_idx        out LQ_IDX_W      LQ index (load data)
+late_lq_idx        out LQ_IDX_W      LQ index (load data), zero on an atomic result
 late_sq_idx        out SQ_IDX_W      SQ index (atomic result)
 late_data          out 64            result, sign- or zero-extended
 ================== === ============= =====================================================
@@ -582,7 +582,7 @@ rel_param        out 2      state kept after a probe (0 I, 1 S); 0 otherwise
 rel_addr         out PA_W   line address, low 6 bits zero
 rel_source       out SRC_W  write-back index (ReleaseData), acquire source (GrantAck)
 rel_beat         out 1      half of the line in this beat
-rel_data         out 256    beat data
+rel_data         out 256    beat data, zero on ProbeAck and GrantAck
 prb_valid        in  1      probe
 prb_ready        out 1
 prb_op           in  1      0 toS, 1 toN

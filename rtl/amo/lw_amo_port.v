@@ -103,7 +103,7 @@ module lw_amo_port #(
   assign late_kind      = amo_late_valid ? LW_LATE_ATOMIC : mshr_late_kind;
   assign late_thread    = amo_late_valid ? amo_late_thread : mshr_late_thread;
   assign late_rob       = amo_late_valid ? amo_late_rob : mshr_late_rob;
-  assign late_lq_idx    = mshr_late_lq_idx;
+  assign late_lq_idx    = amo_late_valid ? {LQ_IDX_W{1'b0}} : mshr_late_lq_idx;
   assign late_sq_idx    = amo_late_valid ? amo_late_sq_idx : mshr_late_sq_idx;
   assign late_data      = amo_late_valid ? amo_late_data : mshr_late_data;
 

@@ -275,7 +275,7 @@ module lw_coh #(
         out_param    = ans_param;
         out_line     = ans_line;
         out_source   = {SRC_W{1'b0}};
-        out_data     = ans_data;
+        out_data     = ans_op == LW_REL_PACKD ? ans_data : 256'd0;
       end
       default: begin
         out_two_beat = 1'b0;
