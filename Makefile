@@ -7,7 +7,7 @@ BUILD    := build
 JOBS     ?= $(shell nproc)
 SEED     ?= 1
 SIM      ?= verilator
-COVERAGE ?= 0
+COVERAGE ?= $(if $(filter verilator,$(SIM)),1,0)
 TESTS    ?=
 
 # SHIPPED BUILDS
@@ -20,6 +20,10 @@ LINT_PARAMS_formal  := $(FORMAL_PARAMS)
 MACRO_MODELS := dv/models/fakeram_256x64.v
 
 REQUIRED_TOOLS := verilator slang eqy python3 g++ make
+
+# Paths outside the repository that the build reads
+REQUIRED_VARS  := FLOW_HOME
+REQUIRED_FILES  = $(SRAM_MACRO_V)
 
 .PHONY: all lint test elab model mutants spike litmus check-tools clean
 LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
@@ -42,10 +46,11 @@ $(LINT_SLANG): lint-slang-%:
 
 # SIMULATION
 # Tests start from random register values. The seed is fixed so a failure repeats.
-ifeq ($(COVERAGE),1)
-COVER_BUILD := --coverage
-COVER_RUN   := +verilator+coverage+file+{run}/coverage.dat
-endif
+# Line, branch and user coverage are on by default in Verilator, so make test builds once.
+# Toggle coverage is left out, since the check does not read it.
+COVER_ON    = $(filter 1,$(COVERAGE))
+COVER_BUILD = $(if $(COVER_ON),--coverage-line --coverage-user)
+COVER_RUN   = $(if $(COVER_ON),+verilator+coverage+file+{run}/coverage.dat)
 
 # The C++ is built without optimization. A unit testbench then builds about three times
 # faster and still runs in seconds.
@@ -60,8 +65,15 @@ include dv/formal/formal.mk
 
 export SIM_BUILD SIM_RUN JOBS
 
+TEST_DIR     = $(BUILD)/test/$(SIM)
+TEST_RESULTS = $(if $(RESULTS),$(RESULTS),$(TEST_DIR)/results.tsv)
+
+# The coverage check runs even when a test failed, so both verdicts are printed.
 test:
-	python3 scripts/run_tests.py --build $(BUILD)/test/$(SIM) $(if $(TESTS),--only $(TESTS)) $(if $(RESULTS),--results $(RESULTS))
+	status=0; python3 scripts/run_tests.py --build $(TEST_DIR) $(if $(TESTS),--only $(TESTS)) \
+	  --results $(TEST_RESULTS) || status=$$?; \
+	$(if $(COVER_ON),python3 scripts/coverage.py --results $(TEST_RESULTS) --merged $(TEST_DIR)/coverage.dat \
+	  $(if $(TESTS),--subset) || status=1;) exit $$status
 
 # SPIKE TRACES
 # Outside CI. The programs are compiled and run on Spike, their traces in the same folder
@@ -96,13 +108,25 @@ $(BUILD)/model/%.run: dv/model/%.m FORCE
 	@touch $@
 
 # MUTANTS
+# Planted bugs are judged by test verdicts only, so their builds skip coverage.
+mutants: COVERAGE = 0
 mutants:
 	FOUR_STATE_SIM=$(FOUR_STATE_SIM) python3 scripts/mutants.py run $(MUTANTS)
 
 check-tools:
-	@missing=0; for tool in $(REQUIRED_TOOLS); do \
+	@missing=0; for tool in $(sort $(REQUIRED_TOOLS)); do \
 	  if ! command -v $$tool >/dev/null; then echo "error: $$tool is not on PATH" >&2; missing=1; fi; \
-	done; exit $$missing
+	done; \
+	$(foreach var,$(REQUIRED_VARS),if [ -z "$($(var))" ]; then \
+	  echo "error: $(var) is not set, and the build reads files under it" >&2; missing=1; \
+	elif [ ! -d "$($(var))" ]; then echo "error: $(var) names $($(var)), which is not a folder" >&2; missing=1; fi;) \
+	for file in $(REQUIRED_FILES); do \
+	  if [ ! -r "$$file" ]; then echo "error: cannot read $$file" >&2; missing=1; fi; \
+	done; \
+	if command -v yosys >/dev/null && ! yosys -q -p 'help read_slang' >/dev/null 2>&1; then \
+	  echo "error: yosys has no read_slang, which the proofs need" >&2; missing=1; \
+	fi; \
+	exit $$missing
 
 clean:
 	rm -rf $(BUILD)

@@ -55,7 +55,14 @@ module lw_mshr_checker #(
     input logic [      MSHRS*TARGETS-1:0] mshr_tlive,
     input logic [              TGT_W-1:0] mshr_tdata      [MSHRS*TARGETS],
     input logic [            TARGETS-1:0] fb_tlive        [FILL_BUFFERS],
-    input logic [              TGT_W-1:0] fb_tdata        [FILL_BUFFERS*TARGETS]
+    input logic [              TGT_W-1:0] fb_tdata        [FILL_BUFFERS*TARGETS],
+    input logic                           late_hold,
+    input logic                           sm_req_valid,
+    input logic                           sm_req_thread,
+    input logic [             LINE_W-1:0] sm_req_line,
+    input logic                           sm_req_ready,
+    input logic [                    1:0] al_valid,
+    input logic [                    1:0] al_thread
 );
 
   localparam MK_TARGET = 2'd1;
@@ -301,6 +308,318 @@ module lw_mshr_checker #(
         vic_req_valid && fb_hold[f] && fb_src[f] == vic_req_mshr |=> !fb_hold[f]);
   end
 
+  // FORMAL TWINS
+  // The properties of the MSHR proofs, for every target and line at the bound size.
+  logic twin_dup_line;
+
+  always_comb begin
+    twin_dup_line = 1'b0;
+    for (int a = 0; a < MSHRS; a++)
+      for (int b = a + 1; b < MSHRS; b++)
+        if (mshr_valid[a] && mshr_valid[b] && mshr_line[a*LINE_W+:LINE_W] == mshr_line[b*LINE_W+:LINE_W])
+          twin_dup_line = 1'b1;
+  end
+
+  a_twin_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_dup_line)
+  else $error("lw_mshr: two valid MSHRs hold one line");
+
+  // Targets, by thread and LQ index
+  localparam int TWIN_TAGS = 2 << LQ_IDX_W;
+
+  logic [           1:0] twin_s4_valid;
+  logic [           1:0] twin_s4_dead;
+  logic [           1:0] twin_s4_thread;
+  logic [2*LQ_IDX_W-1:0] twin_s4_lq;
+  logic [   2*ROB_W-1:0] twin_s4_rob;
+  logic [  2*LINE_W-1:0] twin_s4_line;
+  logic [ TWIN_TAGS-1:0] twin_pending;
+  logic [ TWIN_TAGS-1:0] twin_seen;
+  int                    twin_credit          [TWIN_TAGS];
+  logic [FILL_BUFFERS-1:0] twin_fb_done;
+  logic [FILL_BUFFERS-1:0] twin_fb_done_q;
+  logic                  twin_hold_q;
+  logic [     ROB_W-1:0] twin_rob             [TWIN_TAGS];
+  logic [    LINE_W-1:0] twin_line            [TWIN_TAGS];
+  int                    twin_wait            [TWIN_TAGS];
+  logic [ TWIN_TAGS-1:0] twin_filled;
+  logic [ TWIN_TAGS-1:0] twin_in_s4;
+  logic                  twin_gack_early;
+  logic                  twin_late_ok;
+  logic                  twin_over_bound;
+  logic                  twin_stale_slot;
+
+  function automatic int twin_tag(logic thread, logic [LQ_IDX_W-1:0] lq);
+    return int'({thread, lq});
+  endfunction
+
+  // A fill completes in this cycle when its buffer shows both beats, or a Grant, for the first time.
+  function automatic logic twin_first(logic [LINE_W-1:0] line);
+    for (int f = 0; f < FILL_BUFFERS; f++)
+      if (twin_fb_done[f] && !twin_fb_done_q[f] && fb_line[f*LINE_W+:LINE_W] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always_comb begin
+    twin_gack_early = 1'b0;
+    twin_over_bound = 1'b0;
+    twin_stale_slot = 1'b0;
+    twin_in_s4 = '0;
+    for (int f = 0; f < FILL_BUFFERS; f++) twin_fb_done[f] = fb_valid[f] && (fb_present[2*f+:2] == 2'b11 || fb_nodata[f]);
+    for (int p = 0; p < 2; p++)
+      if (twin_s4_valid[p]) twin_in_s4[twin_tag(twin_s4_thread[p], twin_s4_lq[p*LQ_IDX_W+:LQ_IDX_W])] = 1'b1;
+    for (int g = 0; g < TWIN_TAGS; g++) begin
+      twin_filled[g] = twin_pending[g] && line_filled(twin_line[g]);
+      if (twin_pending[g] && gack_valid && gack_addr[PA_W-1:6] == twin_line[g]) twin_gack_early = 1'b1;
+      if (twin_seen[g] && twin_wait[g] > ANSWER_BOUND + twin_credit[g]) twin_over_bound = 1'b1;
+    end
+    for (int m = 0; m < MSHRS * TARGETS; m++)
+      if (mshr_open[m/TARGETS] && mshr_tlive[m] &&
+          !twin_pending[twin_tag(mshr_tdata[m][0], mshr_tdata[m][1+:LQ_IDX_W])] &&
+          !twin_in_s4[twin_tag(mshr_tdata[m][0], mshr_tdata[m][1+:LQ_IDX_W])])
+        twin_stale_slot = 1'b1;
+    for (int f = 0; f < FILL_BUFFERS * TARGETS; f++)
+      if (fb_valid[f/TARGETS] && fb_tlive[f/TARGETS][f%TARGETS] &&
+          !twin_pending[twin_tag(fb_tdata[f][0], fb_tdata[f][1+:LQ_IDX_W])] &&
+          !twin_in_s4[twin_tag(fb_tdata[f][0], fb_tdata[f][1+:LQ_IDX_W])])
+        twin_stale_slot = 1'b1;
+    twin_late_ok = twin_pending[twin_tag(late_thread, late_lq_idx)] &&
+                   twin_rob[twin_tag(late_thread, late_lq_idx)] == late_rob;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_s4_valid  <= 2'b00;
+      twin_pending   <= '0;
+      twin_seen      <= '0;
+      twin_fb_done_q <= '0;
+      twin_hold_q    <= 1'b0;
+    end else begin
+      twin_fb_done_q <= twin_fb_done;
+      twin_hold_q    <= late_hold;
+      twin_s4_valid  <= req_valid_s3;
+      twin_s4_thread <= req_thread_s3;
+      twin_s4_lq     <= req_lq_idx_s3;
+      twin_s4_rob    <= req_rob_s3;
+      twin_s4_line   <= {req_pa_s3[PA_W+6+:LINE_W], req_pa_s3[6+:LINE_W]};
+      for (int p = 0; p < 2; p++)
+        twin_s4_dead[p] <= flush_valid && flush_thread == req_thread_s3[p] &&
+                           younger_or_same(req_rob_s3[p*ROB_W+:ROB_W], flush_rob);
+      // A cycle in which late_hold gives the next port cycle to an atomic is not counted. The
+      // bound runs from the cycle of the last beat, one before the buffer shows the fill
+      // complete, and the slot is live in the target's S4 cycle. A hold in either cycle lies
+      // before the count starts, so it adds one.
+      for (int g = 0; g < TWIN_TAGS; g++) begin
+        if (twin_filled[g] && !late_hold) twin_wait[g] <= twin_wait[g] + 1;
+        if (twin_pending[g] && twin_hold_q && twin_first(twin_line[g])) twin_credit[g] <= twin_credit[g] + 1;
+      end
+      if (late_valid) twin_pending[twin_tag(late_thread, late_lq_idx)] <= 1'b0;
+      if (flush_valid)
+        for (int i = 0; i < (1 << LQ_IDX_W); i++)
+          if (younger_or_same(twin_rob[twin_tag(flush_thread, LQ_IDX_W'(i))], flush_rob))
+            twin_pending[twin_tag(flush_thread, LQ_IDX_W'(i))] <= 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        automatic int g = twin_tag(twin_s4_thread[p], twin_s4_lq[p*LQ_IDX_W+:LQ_IDX_W]);
+        if (twin_s4_valid[p] && rsp_valid_s4[p] && rsp_kind_s4[p*2+:2] == MK_TARGET && !twin_s4_dead[p] &&
+            !(flush_valid && flush_thread == twin_s4_thread[p] &&
+              younger_or_same(twin_s4_rob[p*ROB_W+:ROB_W], flush_rob))) begin
+          twin_pending[g] <= 1'b1;
+          twin_seen[g]    <= 1'b1;
+          twin_credit[g]  <= int'(late_hold && line_filled(twin_s4_line[p*LINE_W+:LINE_W])) +
+                             int'(twin_hold_q && twin_first(twin_s4_line[p*LINE_W+:LINE_W]));
+          twin_rob[g]     <= twin_s4_rob[p*ROB_W+:ROB_W];
+          twin_line[g]    <= twin_s4_line[p*LINE_W+:LINE_W];
+          twin_wait[g]    <= 0;
+        end
+      end
+    end
+  end
+
+  a_twin_target_answered_once :
+  assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> twin_late_ok)
+  else
+    $error(
+        "lw_mshr: late answer for thread %0d lq %0d that no target waits for",
+        $sampled(late_thread),
+        $sampled(late_lq_idx)
+    );
+
+  a_twin_target_before_gack :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_gack_early)
+  else $error("lw_mshr: GrantAck for line %h while a target of it waits", $sampled(gack_addr[PA_W-1:6]));
+
+  a_twin_target_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_over_bound)
+  else $error("lw_mshr: a target waits more than %0d cycles after its fill", ANSWER_BOUND);
+
+  a_twin_slot_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_stale_slot)
+  else $error("lw_mshr: a live target slot holds an answered or flushed target");
+
+  // Store misses below the floor
+  logic twin_sm_below;
+
+  always_comb begin
+    logic [CNT_W:0] mine;
+    logic held;
+    mine = {1'b0, occ[sm_req_thread*CNT_W+:CNT_W]};
+    for (int p = 0; p < 2; p++)
+      if (al_valid[p] && al_thread[p] == sm_req_thread) mine = mine + 1'b1;
+    held = 1'b0;
+    for (int m = 0; m < MSHRS; m++)
+      if (mshr_valid[m] && mshr_line[m*LINE_W+:LINE_W] == sm_req_line) held = 1'b1;
+    for (int f = 0; f < FILL_BUFFERS; f++)
+      if (fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == sm_req_line) held = 1'b1;
+    for (int p = 0; p < 2; p++)
+      if (al_valid[p] && req_pa_s3[p*PA_W+6+:LINE_W] == sm_req_line) held = 1'b1;
+    twin_sm_below = !floor_moved && sm_req_valid && !held && mine < {1'b0, floor_eff};
+  end
+
+  a_twin_floor_store :
+  assert property (@(posedge clk) disable iff (!rst_n) twin_sm_below |-> sm_req_ready)
+  else $error("lw_mshr: store miss of thread %0d refused below its floor", $sampled(sm_req_thread));
+
+  // COVER POINTS
+  // The refusal reasons repeat the allocation policy, and port 1 counts port 0's allocation of
+  // the same cycle as the policy does. Because every MSHR that is not free is held by a thread,
+  // the free entries left to a thread at its cap are exactly the other thread's floor reserve.
+  // A refusal at the floor is therefore taken as one of a thread that holds exactly its floor.
+  logic [1:0] cov_alloc;
+  logic [1:0] cov_merge;
+  logic [1:0] cov_targets_full;
+  logic [1:0] cov_refuse_floor;
+  logic [1:0] cov_refuse_cap;
+  logic [1:0] cov_refuse_fair;
+  logic       cov_fb_beat_present;
+  logic       cov_fb_beat_missing;
+  logic       cov_merge_last_beat;
+  logic       cov_data_last_write;
+
+  // The last beat reaches the array one cycle after it is taken, and from then on a load of it
+  // is answered from the fill buffer. A merge can therefore meet the last beat only in the cycle
+  // the beat is taken, and the cycle of its array write is covered by the data answer.
+  localparam FB_IDX_W = (FILL_BUFFERS > 1) ? $clog2(FILL_BUFFERS) : 1;
+
+  function automatic logic last_beat_write(logic [FB_IDX_W-1:0] f);
+    return u_fill.bg_req && u_fill.bg_sel == f && u_fill.present[f] == 2'b11 &&
+           (lw_mshr.bg_gnt & u_fill.bg_mask) != 8'd0;
+  endfunction
+
+  always_comb begin
+    logic [CNT_W-1:0] free_now;
+    logic [CNT_W-1:0] free_left;
+    logic [CNT_W-1:0] mine;
+    logic [CNT_W-1:0] other;
+    logic [CNT_W-1:0] need;
+    logic [LINE_W-1:0] line;
+    logic             t;
+    logic             holder;
+    logic             holder_nodata;
+    logic             refused;
+
+    cov_alloc = 2'b00;
+    cov_merge = 2'b00;
+    cov_targets_full = 2'b00;
+    cov_refuse_floor = 2'b00;
+    cov_refuse_cap = 2'b00;
+    cov_refuse_fair = 2'b00;
+    cov_fb_beat_present = 1'b0;
+    cov_fb_beat_missing = 1'b0;
+    cov_merge_last_beat = 1'b0;
+    cov_data_last_write = 1'b0;
+    free_now = '0;
+    for (int m = 0; m < MSHRS; m++) free_now = free_now + CNT_W'(u_alloc.mshr_free[m]);
+
+    for (int p = 0; p < 2; p++) begin
+      t = req_thread_s3[p];
+      line = req_pa_s3[p*PA_W+6+:LINE_W];
+      holder = 1'b0;
+      holder_nodata = 1'b0;
+      for (int m = 0; m < MSHRS; m++)
+        if (mshr_open[m] && mshr_line[m*LINE_W+:LINE_W] == line) holder = 1'b1;
+      for (int f = 0; f < FILL_BUFFERS; f++)
+        if (fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == line) begin
+          holder = 1'b1;
+          holder_nodata = fb_nodata[f];
+        end
+      if (p == 1 && u_alloc.al_valid[0] && req_pa_s3[6+:LINE_W] == line) holder = 1'b1;
+
+      mine = occ[t*CNT_W+:CNT_W];
+      other = occ[!t*CNT_W+:CNT_W];
+      free_left = free_now;
+      if (p == 1 && u_alloc.al_valid[0]) begin
+        if (u_alloc.al_thread[0] == t) mine = mine + 1'b1;
+        else other = other + 1'b1;
+        free_left = free_left - 1'b1;
+      end
+      need = (floor_eff > other) ? floor_eff - other : '0;
+      refused = req_valid_s3[p] && req_alloc_s3[p] && u_alloc.kind[p] == MK_REFUSED;
+
+      if (u_alloc.al_valid[p]) cov_alloc[u_alloc.al_thread[p]] = 1'b1;
+      if (u_alloc.tw_valid[p] && !u_alloc.al_valid[p]) cov_merge[t] = 1'b1;
+      if (refused && holder && !holder_nodata) cov_targets_full[t] = 1'b1;
+      if (refused && !holder) begin
+        if (mine == floor_eff) cov_refuse_floor[t] = 1'b1;
+        else if (free_left != '0 && mine >= CNT_W'(MSHRS) - floor_eff) cov_refuse_cap[t] = 1'b1;
+        else if (free_left > need && u_alloc.refused_recent[!t] && mine >= CNT_W'(MSHRS / 2))
+          cov_refuse_fair[t] = 1'b1;
+      end
+
+      if (u_alloc.hit_data[p]) cov_fb_beat_present = 1'b1;
+      if (u_alloc.tw_valid[p] && u_alloc.tw_fb[p]) cov_fb_beat_missing = 1'b1;
+      if (lw_mshr.twf_valid[p] && lw_mshr.bw_valid &&
+          lw_mshr.twf_idx[p*FB_IDX_W+:FB_IDX_W] == lw_mshr.bw_fb)
+        cov_merge_last_beat = 1'b1;
+      for (int f = 0; f < FILL_BUFFERS; f++)
+        if (u_alloc.hit_data[p] && fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == line &&
+            last_beat_write(FB_IDX_W'(f)))
+          cov_data_last_write = 1'b1;
+    end
+    if (u_alloc.sm_al_valid) cov_alloc[lw_mshr.sm_req_thread] = 1'b1;
+  end
+
+  // Lines that lost a thread 1 target to a flush, until their fill installs
+  bit   flushed_line[longint];
+  logic cov_flush_fill;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_line.delete();
+      cov_flush_fill <= 1'b0;
+    end else begin
+      cov_flush_fill <= inst_valid && flushed_line.exists(longint'({inst_tag, inst_set}));
+      if (inst_valid) flushed_line.delete(longint'({inst_tag, inst_set}));
+      if (flush_valid && flush_thread) begin
+        for (int m = 0; m < MSHRS * TARGETS; m++)
+          if (mshr_open[m/TARGETS] && mshr_tlive[m] && mshr_tdata[m][0] &&
+              younger_or_same(mshr_tdata[m][ROB_LSB+:ROB_W], flush_rob))
+            flushed_line[longint'(mshr_line[(m/TARGETS)*LINE_W+:LINE_W])] = 1'b1;
+        for (int f = 0; f < FILL_BUFFERS * TARGETS; f++)
+          if (fb_valid[f/TARGETS] && fb_tlive[f/TARGETS][f%TARGETS] && fb_tdata[f][0] &&
+              younger_or_same(fb_tdata[f][ROB_LSB+:ROB_W], flush_rob))
+            flushed_line[longint'(fb_line[(f/TARGETS)*LINE_W+:LINE_W])] = 1'b1;
+      end
+    end
+  end
+
+  mshr_alloc_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_alloc[0]);
+  mshr_alloc_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_alloc[1]);
+  mshr_merge_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_merge[0]);
+  mshr_merge_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_merge[1]);
+  mshr_targets_full_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_targets_full[0]);
+  mshr_targets_full_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_targets_full[1]);
+  mshr_refuse_floor_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_floor[0]);
+  mshr_refuse_floor_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_floor[1]);
+  mshr_refuse_cap_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_cap[0]);
+  mshr_refuse_cap_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_cap[1]);
+  mshr_refuse_fair_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_fair[0]);
+  mshr_refuse_fair_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_refuse_fair[1]);
+  load_fb_beat_present : cover property (@(posedge clk) disable iff (!rst_n) cov_fb_beat_present);
+  load_fb_beat_missing : cover property (@(posedge clk) disable iff (!rst_n) cov_fb_beat_missing);
+  merge_on_last_beat : cover property (@(posedge clk) disable iff (!rst_n) cov_merge_last_beat);
+  data_on_last_write : cover property (@(posedge clk) disable iff (!rst_n) cov_data_last_write);
+  flush_t1_fill_done : cover property (@(posedge clk) disable iff (!rst_n) cov_flush_fill);
+
+
 endmodule
 
 bind lw_mshr lw_mshr_checker #(
@@ -356,5 +675,12 @@ bind lw_mshr lw_mshr_checker #(
     .mshr_tlive   (mshr_tlive),
     .mshr_tdata   (u_entry.tdata),
     .fb_tlive     (u_fill.tlive),
-    .fb_tdata     (u_fill.tdata)
+    .fb_tdata     (u_fill.tdata),
+    .late_hold    (late_hold),
+    .sm_req_valid (sm_req_valid),
+    .sm_req_thread(sm_req_thread),
+    .sm_req_line  (sm_req_line),
+    .sm_req_ready (sm_req_ready),
+    .al_valid     (u_alloc.al_valid),
+    .al_thread    (u_alloc.al_thread)
 );
