@@ -270,10 +270,12 @@ targets are answered on the late port, one per cycle, as soon as their beat is t
 except in a cycle where ``late_hold`` is high. The atomics unit raises it one cycle
 before its own answer, which then has the port alone.
 The choice starts at the fill buffer after the one answered last, and takes the lowest
-ready slot there. The choice does not look at a flush of the same cycle. When the flush
-names the chosen target, that cycle gives no answer and the flush clears the target. A finished fill gets no new targets, so each of its targets is
-answered within ``FILL_BUFFERS * TARGETS`` cycles of its last beat (32 at the default
-sizes), plus one cycle for each atomic answer that holds the port in that time.
+ready slot there. After a cycle held by ``late_hold``, it starts at the fill buffer
+chosen in the held cycle instead. The choice does not look at a flush of the same cycle.
+When the flush names the chosen target, that cycle gives no answer and the flush clears
+the target. A finished fill gets no new targets, so each of its targets is answered
+within ``FILL_BUFFERS * TARGETS`` cycles of its last beat (32 at the default sizes),
+plus one cycle for each atomic answer that holds the port in that time.
 The install writes all 8 banks through background client 0, then the tag and state in
 one cycle through ``inst_*``, and touches the PLRU. GrantAck goes out through
 ``gack_*`` once the install is done and every target is answered, cancelled or done.

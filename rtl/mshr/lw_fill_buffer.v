@@ -258,30 +258,39 @@ module lw_fill_buffer #(
   // The search starts at the buffer after the last one answered. With a fixed order, new
   // fills in low buffers could hold a finished fill's targets back without bound. In
   // rotation a finished fill has all of its targets answered within FILL_BUFFERS * TARGETS
-  // cycles.
+  // cycles. A cycle lost to late_hold leaves ans_last just ahead of its choice, so that
+  // buffer is searched first in the next cycle. Otherwise a buffer that became ready during
+  // the hold would take its turn, and one hold would cost two cycles.
   reg                 ans_any;
   reg [ FB_IDX_W-1:0] ans_fb;
   reg [TGT_IDX_W-1:0] ans_slot;
   reg [    TGT_W-1:0] ans_tgt;
   reg [    TGT_W-1:0] cand;
   reg [ FB_IDX_W-1:0] ans_last;
+  reg [ FB_IDX_W-1:0] ans_before;  // buffer ahead of ans_fb in the rotation
   reg [   FB_IDX_W:0] buf_sum;
   reg [ FB_IDX_W-1:0] buf_idx;
+  reg [ FB_IDX_W-1:0] buf_before;
   integer             turn;
   always @* begin
-    ans_any  = 1'b0;
-    ans_fb   = {FB_IDX_W{1'b0}};
-    ans_slot = {TGT_IDX_W{1'b0}};
+    ans_any    = 1'b0;
+    ans_fb     = {FB_IDX_W{1'b0}};
+    ans_before = {FB_IDX_W{1'b0}};
+    ans_slot   = {TGT_IDX_W{1'b0}};
     for (turn = FILL_BUFFERS - 1; turn >= 0; turn = turn - 1) begin
+      buf_sum = {1'b0, ans_last} + turn[FB_IDX_W:0];
+      if (buf_sum >= FILL_BUFFERS[FB_IDX_W:0]) buf_sum = buf_sum - FILL_BUFFERS[FB_IDX_W:0];
+      buf_before = buf_sum[FB_IDX_W-1:0];
       buf_sum = {1'b0, ans_last} + turn[FB_IDX_W:0] + 1'b1;
       if (buf_sum >= FILL_BUFFERS[FB_IDX_W:0]) buf_sum = buf_sum - FILL_BUFFERS[FB_IDX_W:0];
       buf_idx = buf_sum[FB_IDX_W-1:0];
       for (k = TARGETS - 1; k >= 0; k = k - 1) begin
         cand = tdata[buf_idx*TARGETS+k];
         if (valid[buf_idx] && !nodata[buf_idx] && tlive[buf_idx][k] && beats_in(cand, present[buf_idx])) begin
-          ans_any  = 1'b1;
-          ans_fb   = buf_idx;
-          ans_slot = k[TGT_IDX_W-1:0];
+          ans_any    = 1'b1;
+          ans_fb     = buf_idx;
+          ans_before = buf_before;
+          ans_slot   = k[TGT_IDX_W-1:0];
         end
       end
     end
@@ -450,8 +459,8 @@ module lw_fill_buffer #(
 
       // late answer
       late_valid <= ans_any && !late_hold && !ans_flushed;
+      if (ans_any) ans_last <= late_hold ? ans_before : ans_fb;
       if (ans_any && !late_hold) begin
-        ans_last <= ans_fb;
         tlive[ans_fb][ans_slot] <= 1'b0;
         late_thread <= ans_tgt[0];
         late_rob <= ans_tgt[ROB_LSB+:ROB_W];
