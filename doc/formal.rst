@@ -60,8 +60,13 @@ All proofs use ``smtbmc`` with Bitwuzla, except ``pipe_latency``, which is close
 k-induction with Yices. A bounded proof covers the stated number of steps from reset. The
 times below are from one run of ``make formal`` with ``FORMAL_JOBS=3`` on the final
 wrappers and RTL, beside other work on the 8-core machine (load average near 30), and the whole
-target took 5 minutes 18 seconds. A proof listed as a known issue is reported as KNOWN,
-and the target still passes.
+target took 5 minutes 18 seconds. The ``mshr_bound`` time is from a later run of that
+proof alone with ``FORMAL_JOBS=1``, after the answer choice was fixed (see Failures), with
+the load average near 10. A run of the same file without the limit used 201 s of CPU
+time and took 13 minutes at a load average near 35, and at that load ``make formal``
+stopped the proof at its 300 s limit and reported TIMEOUT. On that RTL ``mshr_target``, ``mshr_unique``, ``mshr_floor`` and
+``mshr_floor_store`` were run again and passed. A proof listed as a known issue is
+reported as KNOWN, and the target still passes.
 
 ================ ============ ============================================= ============== ====== =====
 Proof            Unit         Property                                      Mode, depth    Result Time
@@ -69,7 +74,7 @@ Proof            Unit         Property                                      Mode
 mshr_unique      lw_mshr      no two valid MSHRs hold one line              BMC, 24        pass   86 s
 mshr_target      lw_mshr      each merged target is answered at most once,  BMC, 12        pass   107 s
                               and never left unanswered at its GrantAck
-mshr_bound       lw_mshr      a target is answered within 4 cycles of its   BMC, 14        fail   153 s
+mshr_bound       lw_mshr      a target is answered within 4 cycles of its   BMC, 14        pass   154 s
                               completed fill, plus one per atomic hold, and
                               a flush that cancels it frees its slot at the
                               same edge
@@ -288,23 +293,18 @@ csb_merge_ored            csb_value    a merge ORs the new bytes into the old on
 pipe_flush_ignored        pipe_latency S4 answers a load flushed in S4             killed, 1 s
 ========================= ============ =========================================== ==============
 
-The whole target took 2 minutes 38 seconds. Because ``mshr_bound`` also fails on the
-product RTL, we read the counterexamples of its three entries. Each keeps ``late_hold``
-low throughout, so each is a failure of its own and not the known one.
+The whole target took 2 minutes 38 seconds. After the answer choice was fixed, the three
+``mshr_bound`` entries were run again on the fixed RTL and each still failed its proof
+(``mshr_answer_after_install`` in 30 s, ``mshr_answer_fb0_only`` in 69 s,
+``mshr_flush_kept`` in 2 s).
 
 Failures
 --------
 
-``mshr_bound`` fails at step 12 since ``late_hold`` is free. In the shortest trace a target
-of thread 0 sits in slot 1 of fill buffer 0, behind one other target there. Its fill
-completes at step 6, and ``late_hold`` is high in that cycle, so no answer is chosen and
-the rotation still starts at fill buffer 1. A target whose slot in fill buffer 1 is live
-from step 8 is then answered before ours, and ours leaves on the late port at step 11,
-after five counted cycles against a bound of four. One hold thus costs two cycles, where the
-microarchitecture description allows one. With the bound raised to 5 the proof passes at
-depth 14, and with ``late_hold`` held low it passes as before, so the ghost is not the
-cause. We have not changed the RTL. The proof is listed as ``formal_mshr_bound`` in the
-known-issues list until the answer choice, or the documented bound, is corrected.
+``mshr_bound`` failed at step 12 once ``late_hold`` was free. The answer rotation moved
+only when an answer was given, so a fill buffer that became ready during a hold took the
+held choice's turn and one hold cost two cycles. After a held cycle the choice now starts
+at the fill buffer chosen in that cycle, and the proof passes.
 
 ``mshr_floor_store`` first failed at step 5 with the floor at 1. Thread 0 held three
 MSHRs, which the cap allows while thread 1 holds one. Thread 1's Upgrade was then granted,
