@@ -18,13 +18,29 @@ HEADER = ("# Deliberate test bugs. Each row is a one-line fault that make mutant
           "id\tfile\tline\told\tnew\ttest\tkind\toperator\n")
 SEED = b"leeward-lsu mutants"
 
+# Handshake and ordering words, matched against the parts of a snake_case name.
+HANDSHAKE_WORDS = {"valid", "vld", "ready", "rdy", "gnt", "grant", "req", "ack", "fire", "take", "accept",
+                   "older", "younger", "oldest", "age", "order", "ordv", "ptr", "head", "tail", "prio", "arb",
+                   "pick", "turn", "rr", "before", "after"}
+AGE_WORDS = {"age", "older", "younger", "oldest", "order", "ptr", "head", "tail", "rob", "first", "last", "before",
+             "after"}
+RELATION = re.compile(r"(?<![<>=!])(<=|>=|<|>)(?![<>])")
 CONTROL_NAMES = re.compile(r"valid|vld|ready|rdy|state|sel|gnt|grant|req|busy|done|pend|hit|ack|stall|"
                            r"kill|flush|full|empty|alloc|free|lock|pin|fire|drain|start|last|first|need|"
                            r"sent|drop|match|wait|err|_en\b|^en\b", re.I)
-ASSIGN = re.compile(r"^\s*(assign\s+)?([A-Za-z_]\w*(\s*\[[^\]]*\])*|\{[^}]*\})\s*(<=|=)(?!=)")
+ASSIGN = re.compile(r"^\s*(assign\s+|wire\s+(\[[^\]]*\]\s*)?|\w+\s*:\s*)?"
+                    r"(?P<target>[A-Za-z_]\w*(\s*\[[^\]]*\])*|\{[^}]*\})\s*(<=|=)(?!=)")
 CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?(if|case[xz]?)\s*\(")
-SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|integer|localparam|parameter|`|\.|for\s*\(|"
-                  r"generate|genvar|module|endmodule|function|task)|\$")
+SKIP = re.compile(r"^\s*(//|input|output|inout|wire(?![^=;]*=[^=])|reg|integer|localparam|parameter|`|\.|"
+                  r"for\s*\(|generate|genvar|module|endmodule|function|task)|\$(?!signed|unsigned)")
+PORT = re.compile(r"^\s*(?P<direction>input|output)\s+(wire\s+|reg\s+)?(?P<range>\[[^\]]*\])?\s*(?P<name>\w+)")
+CONNECTION = re.compile(r"^\s*\.(?P<port>\w+)\s*\((?P<signal>[A-Za-z_]\w*(\[[^\]]*\])?)\s*\)\s*,?\s*$")
+INSTANCE = re.compile(r"^\s*(\)\s*)?(?P<name>u_\w+)\s*\(\s*$")
+MODULE_USE = re.compile(r"^\s*(?P<module>lw_\w+)\s*(#\s*\(|u_\w+\s*\()")
+# Port connections of these files are mutated instead of their expressions.
+STRUCTURAL = {"rtl/lw_top.v", "rtl/lsq/lw_lsq.v"}
+EXEMPT = {"rtl/common/lw_rst_sync.v", "rtl/common/lw_sram_1p.v"}
+KINDS = ("control", "datapath", "handshake")
 
 # FAULT OPERATORS
 # Each is (name, pattern, replacement). The pattern is applied to the expression part only,
@@ -42,6 +58,11 @@ OPERATORS = [
     ("ge_to_gt", r"(?<![<>])>=", ">"),
     ("plus_one_to_minus", r"\+\s*((\d+)?'[dDbBhH])?1\b", "- 1"),
     ("minus_one_to_plus", r"(?<![\[:])-\s*((\d+)?'[dDbBhH])?1\b", "+ 1"),
+    ("plus_to_minus", r"(?<![+])\+(?![+:])", "-"),
+    ("xor_to_or", r"\^(?!~)", "|"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("drop_not", r"(?<![!=<>])!(?!=)|~(?![&|^])", ""),
 ]
 
 
@@ -62,16 +83,90 @@ def expression_span(text, kind):
     return None
 
 
+def words(text):
+    return {word.lower() for name in re.findall(r"[A-Za-z_]\w*", text) for word in re.split(r"[_\d]+", name)}
+
+
+def last_words(target):
+    # The last word of each name, past stage and register suffixes (ready_s2, ptr_q).
+    found = set()
+    for name in re.findall(r"[A-Za-z_]\w*", re.sub(r"\[[^\]]*\]", "", target)):
+        parts = [part for part in name.lower().split("_") if part]
+        while len(parts) > 1 and re.fullmatch(r"q|d|n|nxt|next|now|s\d|t\d|\d+", parts[-1]):
+            parts.pop()
+        found.add(parts[-1] if parts else "")
+    return found
+
+
 def classify(text):
     # Reset branches are left out, because every test fails on them at once.
     if SKIP.match(text) or not text.strip() or "rst_n" in text:
         return None
+    span = expression_span(text, None)
     if CONDITION.match(text):
-        return "control"
+        return "handshake" if span and words(text[span[0]:span[1]]) & HANDSHAKE_WORDS else "control"
     assign = ASSIGN.match(text)
     if not assign:
         return None
-    return "control" if CONTROL_NAMES.search(assign.group(2)) else "datapath"
+    expression = text[span[0]:span[1]]
+    target = last_words(assign.group("target"))
+    if target & HANDSHAKE_WORDS or (RELATION.search(expression) and words(expression) & AGE_WORDS):
+        return "handshake"
+    return "control" if any(CONTROL_NAMES.search(word) for word in target) else "datapath"
+
+
+# PORT CONNECTIONS
+def ports(module):
+    found = {}
+    for path in pathlib.Path("rtl").rglob(f"{module}.v"):
+        for text in path.read_text().splitlines():
+            port = PORT.match(text)
+            if port:
+                found[port.group("name")] = (port.group("direction"), re.sub(r"\s", "", port.group("range") or ""))
+    return found
+
+
+def connections(lines):
+    # Input ports of every instance, as (line number, port, signal, instance, range).
+    found, module, instance, declared = [], None, None, {}
+    for number, text in enumerate(lines, 1):
+        use = MODULE_USE.match(text)
+        if use:
+            module, declared = use.group("module"), ports(use.group("module"))
+        start = INSTANCE.match(text)
+        if start and module:
+            instance = start.group("name")
+            continue
+        if text.strip() == ");":
+            instance = None
+        connection = CONNECTION.match(text)
+        if instance and connection and connection.group("port") not in ("clk", "rst_n"):
+            direction, width = declared.get(connection.group("port"), ("", ""))
+            if direction == "input":
+                found.append((number, connection.group("port"), connection.group("signal"), instance, width))
+    return found
+
+
+def classify_connection(port):
+    if last_words(port) & HANDSHAKE_WORDS:
+        return "handshake"
+    return "control" if any(CONTROL_NAMES.search(word) for word in last_words(port)) else "datapath"
+
+
+def connection_mutations(text, number, lines, key):
+    # Drop ties the input to zero. Swap takes the signal of another input of the same
+    # instance and declared width, picked by a hash of the seed and the row.
+    table = connections(lines)
+    this = next(entry for entry in table if entry[0] == number)
+    partners = sorted({entry[2] for entry in table if entry[3] == this[3] and entry[4] == this[4]
+                       and entry[2] != this[2]})
+    position = text.index("(") + 1
+    end = text.rindex(")")
+    found = [("drop_connection", text[:position] + "1'b0" + text[end:])]
+    if partners:
+        choice = int.from_bytes(hashlib.sha256(SEED + key.encode()).digest()[:4], "little") % len(partners)
+        found.append(("swap_connection", text[:position] + partners[choice] + text[end:]))
+    return found
 
 
 def mutations(text, kind):
@@ -95,7 +190,9 @@ def mutations(text, kind):
             found.append((name, text[:start] + new + text[end:]))
     if CONDITION.match(text) and not text.lstrip().startswith("case"):
         found.append(("invert_condition", text[:start] + "!(" + expression + ")" + text[end:]))
-    if kind == "control" and ASSIGN.match(text) and expression.strip() not in ("1'b0", "1'b1"):
+    # A stuck value needs the whole statement on the line.
+    if kind in ("control", "handshake") and ASSIGN.match(text) and ";" in text[end:] and \
+            expression.strip() not in ("1'b0", "1'b1"):
         constant = "1'b0" if ("~" in expression or "!" in expression) else "1'b1"
         found.append(("stuck_" + constant[-1], text[:start] + " " + constant + text[end:]))
     return found
@@ -117,54 +214,125 @@ def read_table():
     return rows
 
 
-def draw(options):
-    WORK.mkdir(parents=True, exist_ok=True)
-    rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
-    tests = {}
-    for unit in options.units:
-        name, _, test = unit.partition(":")
-        tests[name] = test or f"tb_{name}"
+def rtl_files(unit):
+    folder = pathlib.Path("rtl", unit)
+    paths = sorted(folder.glob("*.v")) if folder.is_dir() else [pathlib.Path("rtl", unit + ".v")]
+    return [path for path in paths if str(path) not in EXEMPT]
 
-    # CANDIDATE LINES
-    pools = {"control": [], "datapath": []}
-    for unit in tests:
-        for path in sorted(pathlib.Path("rtl", unit).glob("*.v")):
-            for number, text in enumerate(path.read_text().splitlines(), 1):
-                kind = classify(text)
-                if kind and mutations(text, kind) and (str(path), str(number)) not in taken:
-                    pools[kind].append(f"{path}\t{number}\t{unit}")
 
-    # DRAW WITH SHUF
-    source = WORK / "random.bin"
-    random_source(source)
-    halves = {"control": (options.count + 1) // 2, "datapath": options.count // 2}
-    drawn = []
-    for kind, lines in pools.items():
-        if len(lines) < halves[kind]:
-            sys.exit(f"error: only {len(lines)} {kind} lines for {halves[kind]} mutants")
-        picked = subprocess.run(["shuf", f"--random-source={source}", "-n", str(halves[kind])],
-                                input="\n".join(lines) + "\n", capture_output=True, text=True,
-                                check=True).stdout.split("\n")
-        drawn += [(kind, line.split("\t")) for line in picked if line]
+def pools(path, taken):
+    # A kind with no expression line in the file falls back to port connections of its instances.
+    lines = path.read_text().splitlines()
+    found = {kind: [] for kind in KINDS}
+    wired = {kind: [] for kind in KINDS}
+    for number, text in enumerate(lines, 1):
+        kind = classify(text)
+        if kind and mutations(text, kind):
+            found[kind].append(number)
+    for number, port, *_ in connections(lines):
+        wired[classify_connection(port)].append(number)
+    if str(path) in STRUCTURAL:
+        found = wired
+    found = {kind: numbers or wired[kind] for kind, numbers in found.items()}
+    return {kind: [number for number in numbers if (str(path), str(number)) not in taken]
+            for kind, numbers in found.items()}
 
-    # PICK A FAULT PER LINE
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
-    for kind, (file, number, unit) in drawn:
-        text = pathlib.Path(file).read_text().splitlines()[int(number) - 1]
-        choices = mutations(text, kind)
-        operator, new = choices[next_id % len(choices)]
-        rows.append({"id": f"m{next_id:03d}", "file": file, "line": number, "old": text.strip(),
-                     "new": new.strip(), "test": tests[unit], "kind": kind, "operator": operator})
-        next_id += 1
 
+def line_mutations(path, number, kind, key):
+    lines = path.read_text().splitlines()
+    text = lines[number - 1]
+    if CONNECTION.match(text):
+        return connection_mutations(text, number, lines, key)
+    return mutations(text, kind)
+
+
+def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with open(TABLE, "w") as out:
         out.write(HEADER)
         for row in rows:
             out.write("\t".join(row[key] for key in ["id", "file", "line", "old", "new", "test", "kind",
                                                      "operator"]) + "\n")
-    print(f"{len(drawn)} rows added, {len(rows)} in {TABLE}")
+
+
+def add(rows, path, number, kind, next_id, test):
+    key = f"m{next_id:03d}"
+    choices = line_mutations(path, number, kind, key)
+    operator, new = choices[next_id % len(choices)]
+    text = path.read_text().splitlines()[number - 1]
+    rows.append({"id": key, "file": str(path), "line": str(number), "old": text.strip(), "new": new.strip(),
+                 "test": test, "kind": kind, "operator": operator})
+
+
+def draw(options):
+    # Every file of the named units is brought to at least --per-kind rows of each kind.
+    # Lines are drawn with shuf from the fixed random source, so the same table and tree
+    # give the same draw.
+    WORK.mkdir(parents=True, exist_ok=True)
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    source = WORK / "random.bin"
+    random_source(source)
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    added = 0
+    for unit in options.units:
+        name, _, test = unit.partition(":")
+        for path in rtl_files(name):
+            pool = pools(path, taken)
+            for kind in KINDS:
+                have = sum(1 for row in rows if row["file"] == str(path) and row["kind"] == kind)
+                need = options.per_kind - have
+                if need <= 0:
+                    continue
+                if len(pool[kind]) < need:
+                    print(f"warning: {path} has {len(pool[kind])} {kind} lines for {need} rows")
+                    need = len(pool[kind])
+                if not need:
+                    continue
+                picked = subprocess.run(["shuf", f"--random-source={source}", "-n", str(need)],
+                                        input="\n".join(map(str, pool[kind])) + "\n", capture_output=True,
+                                        text=True, check=True).stdout.split()
+                for number in map(int, picked):
+                    add(rows, path, number, kind, next_id, test or f"tb_{name}")
+                    taken.add((str(path), str(number)))
+                    next_id += 1
+                    added += 1
+
+            # A file short of a kind still gets three rows, drawn from its other lines.
+            total = sum(1 for row in rows if row["file"] == str(path))
+            if total < 3:
+                pool = pools(path, taken)
+                lines = [f"{number}\t{kind}" for kind in KINDS for number in pool[kind]]
+                picked = subprocess.run(["shuf", f"--random-source={source}", "-n", str(3 - total)],
+                                        input="\n".join(lines) + "\n", capture_output=True, text=True,
+                                        check=True).stdout.split("\n")
+                for number, kind in (line.split("\t") for line in picked if line):
+                    add(rows, path, int(number), kind, next_id, test or f"tb_{name}")
+                    taken.add((str(path), number))
+                    next_id += 1
+                    added += 1
+    write_table(rows)
+    print(f"{added} rows added, {len(rows)} in {TABLE}")
+
+
+def count(options):
+    rows = read_table()
+    short = 0
+    files = sorted(str(path) for path in pathlib.Path("rtl").rglob("*.v") if str(path) not in EXEMPT)
+    print("file\t" + "\t".join(KINDS))
+    for file in files:
+        have = [sum(1 for row in rows if row["file"] == file and row["kind"] == kind) for kind in KINDS]
+        pool = pools(pathlib.Path(file), set())
+        # A kind the file has no line of cannot be drawn, and is reported as none.
+        missing = [kind for kind, value in zip(KINDS, have) if value < 1 and pool[kind]]
+        absent = [kind for kind, value in zip(KINDS, have) if value < 1 and not pool[kind]]
+        note = "".join(f"\tshort of {kind}" for kind in missing) + "".join(f"\tno {kind} line" for kind in absent)
+        if sum(have) < 3:
+            note += "\tfewer than three rows"
+        short += bool(missing) or sum(have) < 3
+        print(file + "\t" + "\t".join(map(str, have)) + note)
+    print(f"{len(rows)} rows, {short} of {len(files)} files short")
+    return 1 if short else 0
 
 
 def copy_tree(folder):
@@ -305,14 +473,17 @@ def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
     draw_command = commands.add_parser("draw")
-    draw_command.add_argument("--count", type=int, required=True)
-    draw_command.add_argument("units", nargs="+", help="unit folder under rtl/, optionally unit:test")
+    draw_command.add_argument("--per-kind", type=int, default=1)
+    draw_command.add_argument("units", nargs="+", help="unit folder or top file under rtl/, optionally unit:test")
+    commands.add_parser("count")
     run_command = commands.add_parser("run")
     run_command.add_argument("ids", nargs="*")
     options = parser.parse_args()
     if options.command == "draw":
         draw(options)
         return 0
+    if options.command == "count":
+        return count(options)
     return run(options)
 
 
