@@ -8,11 +8,13 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = pathlib.Path("dv/mutants/table.tsv")
 RESOLVED = pathlib.Path("dv/mutants/resolved.tsv")
 MAX_WAIVED = 2
 WORK = pathlib.Path("build/mutants")
+TIMES = WORK / "times.tsv"
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that make mutants applies to a copy of the\n"
           "# tree under build/mutants/<id>/. No row is ever applied to the product files.\n"
           "id\tfile\tline\told\tnew\ttest\tkind\toperator\n")
@@ -341,23 +343,30 @@ def copy_tree(folder):
     shutil.copytree(".", folder, ignore=shutil.ignore_patterns(".git", "build"), symlinks=True)
 
 
-def run_test(folder, test):
+def run_tests(folder, tests, jobs=1):
     # A test named test@four-state runs on the four-state simulator, where an unknown value
-    # stays unknown instead of taking a random two-state value.
-    results = folder / "results.tsv"
-    environment = dict(os.environ, JOBS="1")
-    name, _, mode = test.partition("@")
-    if mode == "four-state":
-        command = ["make", "-s", "test", f"SIM={os.environ['FOUR_STATE_SIM']}", f"TESTS={name}",
-                   "BUILD=build/four-state", "RESULTS=results.tsv"]
-    else:
-        command = [sys.executable, "scripts/run_tests.py", "--build", "build/test", "--only", name,
-                   "--results", "results.tsv"]
-    with open(folder / "mutant.log", "w") as log:
-        subprocess.run(command, cwd=folder, env=environment, stdout=log, stderr=subprocess.STDOUT)
-    if not results.is_file():
-        return "error"
-    return results.read_text().split("\t")[1]
+    # stays unknown instead of taking a random two-state value. Returns the state and log
+    # of every test.
+    environment = dict(os.environ, JOBS=str(jobs))
+    found = {}
+    for mode in ("", "four-state"):
+        names = [test.partition("@")[0] for test in tests if test.partition("@")[2] == mode]
+        if not names:
+            continue
+        results = folder / f"results{mode and '_' + mode}.tsv"
+        if mode:
+            command = ["make", "-s", "test", f"SIM={os.environ['FOUR_STATE_SIM']}", f"TESTS={' '.join(names)}",
+                       "BUILD=build/four-state", f"RESULTS={results.name}"]
+        else:
+            command = [sys.executable, "scripts/run_tests.py", "--build", "build/test", "--only", *names,
+                       "--results", results.name]
+        with open(folder / f"mutant{mode and '_' + mode}.log", "w") as log:
+            subprocess.run(command, cwd=folder, env=environment, stdout=log, stderr=subprocess.STDOUT)
+        lines = results.read_text().splitlines() if results.is_file() else []
+        states = {fields[0]: (fields[1], folder / fields[2]) for fields in (line.split("\t") for line in lines)}
+        for name in names:
+            found[name + (mode and "@" + mode)] = states.get(name, ("error", folder / "mutant.log"))
+    return found
 
 
 def apply(row, folder):
@@ -414,19 +423,74 @@ def prove_equivalent(row, folder, scope, nomatch):
     return "equivalent" if result.returncode == 0 else "not proved equivalent"
 
 
-def mutant(row, resolved):
+def mutant(row, resolved, top_level):
+    # Returns the state and, for a kill, what killed it: a top-level test, a unit bench or a
+    # bound checker's assertion.
     folder = WORK / row["id"]
     copy_tree(folder)
     if not apply(row, folder):
-        return "gone"
-    state = run_test(folder, row["test"])
+        return "gone", ""
+    state, log = run_tests(folder, [row["test"]])[row["test"]]
     state = {"fail": "killed", "pass": "survived", "build": "no build", "timeout": "timed out"}.get(state, state)
     entry = resolved.get(row["id"])
+    if state == "killed":
+        if killer(log) == "checker":
+            return state, "checker"
+        return state, "top-level" if row["test"].partition("@")[0] in top_level else "unit bench"
     if state == "survived" and entry and entry["how"] == "equivalent":
-        return prove_equivalent(row, folder, entry["scope"], entry["nomatch"])
+        return prove_equivalent(row, folder, entry["scope"], entry["nomatch"]), ""
     if state == "survived" and entry and entry["how"] == "waived":
-        return "waived"
-    return state
+        return "waived", ""
+    return state, ""
+
+
+def killer(log):
+    # A kill whose first error is an assertion of a bound checker is counted as a checker kill.
+    for line in pathlib.Path(log).read_text(errors="replace").splitlines():
+        if "%Error" in line or "Error:" in line or "Assertion failed" in line:
+            return "checker" if "dv/checkers/" in line else "test"
+    return "test"
+
+
+def hunt_row(row, tests):
+    # One top-level build, then each test in turn until one fails.
+    folder = WORK / "hunt" / row["id"]
+    copy_tree(folder)
+    if not apply(row, folder):
+        return "gone", "", ""
+    arguments = read_list(pathlib.Path("dv/tests/list.txt"))
+    for number, test in enumerate(tests):
+        if number == 0 or test not in arguments:
+            state, log = run_tests(folder, [test])[test]
+        else:
+            log = folder / "build/test/top" / test / "run.log"
+            log.parent.mkdir(parents=True, exist_ok=True)
+            command = (os.environ["SIM_RUN"].replace("{obj}", "build/test/top/obj").replace("{top}", "tb_top")
+                       .replace("{run}", str(log.parent.relative_to(folder))).replace("{args}", arguments[test]))
+            try:
+                result = subprocess.run(command, shell=True, cwd=folder, capture_output=True, text=True,
+                                        timeout=300)
+                log.write_text(result.stdout + result.stderr)
+                passed = result.returncode == 0 and f"PASS {test}" in result.stdout.splitlines()
+                state = "pass" if passed else "fail"
+            except subprocess.TimeoutExpired:
+                state = "timeout"
+        if state in ("build", "error"):
+            return "no build", test, ""
+        if state == "fail":
+            return "killed", test, killer(log)
+    return "survived", "", ""
+
+
+def hunt(options):
+    rows = [row for row in read_table() if row["id"] in options.ids]
+    jobs = int(os.environ.get("JOBS") or os.cpu_count())
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        pending = {pool.submit(hunt_row, row, options.tests): row for row in rows}
+        for future in concurrent.futures.as_completed(pending):
+            row = pending[future]
+            print("\t".join([row["id"], *future.result(), row["file"]]), flush=True)
+    return 0
 
 
 def run(options):
@@ -442,31 +506,62 @@ def run(options):
     jobs = int(os.environ.get("JOBS") or os.cpu_count())
 
     # BASELINE
-    def base(test):
-        folder = WORK / "base" / test
-        copy_tree(folder)
-        return run_test(folder, test)
+    # Every named test runs once on the unmutated tree, sharing one top-level build.
+    tests = sorted({row["test"] for row in rows})
+    folder = WORK / "base"
+    copy_tree(folder)
+    baseline = {test: state for test, (state, _) in run_tests(folder, tests, jobs).items()}
+    top_level = set(read_list(pathlib.Path("dv/tests/list.txt")))
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        tests = sorted({row["test"] for row in rows})
-        baseline = dict(zip(tests, pool.map(base, tests)))
+    # MUTANTS
+    # Longest first by the last run's times, rows without a time first of all.
+    times = {}
+    if TIMES.is_file():
+        times = {key: float(value) for key, value in (line.split("\t") for line in TIMES.read_text().splitlines())}
+    order = sorted(rows, key=lambda row: (row["id"] in times, -times.get(row["id"], 0.0),
+                                           row["test"] not in top_level))
+
+    def timed(row):
+        start = time.monotonic()
+        result = mutant(row, resolved, top_level)
+        return result, time.monotonic() - start
 
     states = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        pending = {pool.submit(mutant, row, resolved): row["id"] for row in rows
-                   if baseline[row["test"]] == "pass"}
+        pending = {pool.submit(timed, row): row["id"] for row in order if baseline[row["test"]] == "pass"}
         for future in concurrent.futures.as_completed(pending):
-            states[pending[future]] = future.result()
+            states[pending[future]], times[pending[future]] = future.result()
+    TIMES.write_text("".join(f"{key}\t{value:.0f}\n" for key, value in sorted(times.items())))
 
-    counts = {}
+    # REPORT
+    counts, units = {}, {}
+    columns = ["rows", "top-level", "unit bench", "checker", "equivalent", "waived", "open"]
     for row in rows:
-        state = states.get(row["id"], f"no baseline ({row['test']} {baseline[row['test']]})")
+        state, how = states.get(row["id"], (f"no baseline ({row['test']} {baseline[row['test']]})", ""))
         counts[state.split(" (")[0]] = counts.get(state.split(" (")[0], 0) + 1
-        print(f"{row['id']}\t{state}\t{row['test']}\t{row['file']}:{row['line']}\t{row['operator']}")
+        print(f"{row['id']}\t{state}{how and ' (' + how + ')'}\t{row['test']}\t{row['file']}:{row['line']}\t"
+              f"{row['operator']}")
+        unit = pathlib.Path(row["file"]).parent.name if row["file"].count("/") > 1 else "top"
+        tally = units.setdefault(unit, dict.fromkeys(columns, 0))
+        tally["rows"] += 1
+        tally[how or (state if state in ("equivalent", "waived") else "open")] += 1
+    print("\nunit\t" + "\t".join(columns))
+    for unit, tally in sorted(units.items()):
+        print(unit + "\t" + "\t".join(str(tally[column]) for column in columns))
+    print("all\t" + "\t".join(str(sum(tally[column] for tally in units.values())) for column in columns))
     print(", ".join(f"{value} {key}" for key, value in sorted(counts.items())))
     settled = counts.get("killed", 0) + counts.get("equivalent", 0) + counts.get("waived", 0)
     print(f"{settled} killed, proved equivalent or waived, {len(rows) - settled} open")
     return 0 if settled == len(rows) else 1
+
+
+def read_list(path):
+    entries = {}
+    for line in path.read_text().splitlines():
+        fields = line.split(None, 1)
+        if fields and not fields[0].startswith("#"):
+            entries[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
+    return entries
 
 
 def main():
@@ -476,6 +571,9 @@ def main():
     draw_command.add_argument("--per-kind", type=int, default=1)
     draw_command.add_argument("units", nargs="+", help="unit folder or top file under rtl/, optionally unit:test")
     commands.add_parser("count")
+    hunt_command = commands.add_parser("hunt", help="find the first of the tests that kills each row")
+    hunt_command.add_argument("ids", nargs="+")
+    hunt_command.add_argument("--tests", nargs="+", required=True)
     run_command = commands.add_parser("run")
     run_command.add_argument("ids", nargs="*")
     options = parser.parse_args()
@@ -484,6 +582,8 @@ def main():
         return 0
     if options.command == "count":
         return count(options)
+    if options.command == "hunt":
+        return hunt(options)
     return run(options)
 
 
