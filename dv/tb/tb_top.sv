@@ -933,10 +933,12 @@ module tb_top;
   `include "tb_tests_store.svh"
   `include "tb_tests.svh"
   `include "tb_tests_atomics.svh"
+  `include "tb_tests_mutants.svh"
 
   // TEST SELECTION
   initial begin
     int seed;
+    bit found;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test= given");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -953,7 +955,8 @@ module tb_top;
     void'($value$plusargs("trace_pa=%h", core.trace_pa));
     objects_ready = 1;
     reset_block(6);
-    run_test(test_name);
+    run_mutant_test(test_name, found);
+    if (!found) run_test(test_name);
     $display("PASS %s", test_name);
     $finish;
   end
