@@ -13,6 +13,7 @@ import time
 TABLE = pathlib.Path("dv/mutants/table.tsv")
 RESOLVED = pathlib.Path("dv/mutants/resolved.tsv")
 MAX_WAIVED = 2
+KILL_SHARE = 0.9
 WORK = pathlib.Path("build/mutants")
 TIMES = WORK / "times.tsv"
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that make mutants applies to a copy of the\n"
@@ -439,8 +440,8 @@ def mutant(row, resolved, top_level):
         return state, "top-level" if row["test"].partition("@")[0] in top_level else "unit bench"
     if state == "survived" and entry and entry["how"] == "equivalent":
         return prove_equivalent(row, folder, entry["scope"], entry["nomatch"]), ""
-    if state == "survived" and entry and entry["how"] == "waived":
-        return "waived", ""
+    if state == "survived" and entry and entry["how"] in ("waived", "weakness"):
+        return entry["how"], ""
     return state, ""
 
 
@@ -460,7 +461,8 @@ def hunt_row(row, tests):
         return "gone", "", ""
     arguments = read_list(pathlib.Path("dv/tests/list.txt"))
     for number, test in enumerate(tests):
-        if number == 0 or test not in arguments:
+        built = (folder / "build/test/top/obj/Vtb_top").is_file()
+        if number == 0 or test not in arguments or not built:
             state, log = run_tests(folder, [test])[test]
         else:
             log = folder / "build/test/top" / test / "run.log"
@@ -511,7 +513,7 @@ def run(options):
     folder = WORK / "base"
     copy_tree(folder)
     baseline = {test: state for test, (state, _) in run_tests(folder, tests, jobs).items()}
-    top_level = set(read_list(pathlib.Path("dv/tests/list.txt")))
+    top_level = set(read_list(pathlib.Path("dv/tests/list.txt"))) | set(read_list(pathlib.Path("dv/tests/litmus.txt")))
 
     # MUTANTS
     # Longest first by the last run's times, rows without a time first of all.
@@ -535,7 +537,7 @@ def run(options):
 
     # REPORT
     counts, units = {}, {}
-    columns = ["rows", "top-level", "unit bench", "checker", "equivalent", "waived", "open"]
+    columns = ["rows", "top-level", "unit bench", "checker", "equivalent", "waived", "weakness", "open"]
     for row in rows:
         state, how = states.get(row["id"], (f"no baseline ({row['test']} {baseline[row['test']]})", ""))
         counts[state.split(" (")[0]] = counts.get(state.split(" (")[0], 0) + 1
@@ -544,15 +546,21 @@ def run(options):
         unit = pathlib.Path(row["file"]).parent.name if row["file"].count("/") > 1 else "top"
         tally = units.setdefault(unit, dict.fromkeys(columns, 0))
         tally["rows"] += 1
-        tally[how or (state if state in ("equivalent", "waived") else "open")] += 1
+        tally[how or (state if state in ("equivalent", "waived", "weakness") else "open")] += 1
     print("\nunit\t" + "\t".join(columns))
     for unit, tally in sorted(units.items()):
         print(unit + "\t" + "\t".join(str(tally[column]) for column in columns))
     print("all\t" + "\t".join(str(sum(tally[column] for tally in units.values())) for column in columns))
     print(", ".join(f"{value} {key}" for key, value in sorted(counts.items())))
-    settled = counts.get("killed", 0) + counts.get("equivalent", 0) + counts.get("waived", 0)
-    print(f"{settled} killed, proved equivalent or waived, {len(rows) - settled} open")
-    return 0 if settled == len(rows) else 1
+    # A survivor listed as a weakness of the testbench is not open, but counts against the
+    # share of killed rows, which must reach KILL_SHARE of the rows not proved equivalent.
+    killed, equivalent = counts.get("killed", 0), counts.get("equivalent", 0)
+    listed = counts.get("waived", 0) + counts.get("weakness", 0)
+    open_rows = len(rows) - killed - equivalent - listed
+    share = killed / max(1, len(rows) - equivalent)
+    print(f"{killed} killed, {equivalent} proved equivalent, {listed} waived or listed as weaknesses, "
+          f"{open_rows} open, {100 * share:.1f}% of the rows not proved equivalent killed")
+    return 0 if open_rows == 0 and share >= KILL_SHARE else 1
 
 
 def read_list(path):
