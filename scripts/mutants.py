@@ -447,9 +447,11 @@ def mutant(row, resolved, top_level):
 
 def killer(log):
     # A kill whose first error is an assertion of a bound checker is counted as a checker kill.
+    # The simulator may print a file's name without its folder.
+    checkers = [path.name for path in pathlib.Path("dv/checkers").glob("*.sv")]
     for line in pathlib.Path(log).read_text(errors="replace").splitlines():
-        if "%Error" in line or "Error:" in line or "Assertion failed" in line:
-            return "checker" if "dv/checkers/" in line else "test"
+        if "%Error" in line or "%Fatal" in line or "Error:" in line or "Assertion failed" in line:
+            return "checker" if any(name in line for name in checkers) else "test"
     return "test"
 
 
