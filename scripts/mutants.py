@@ -526,8 +526,15 @@ def run(options):
                                            row["test"] not in top_level))
 
     def timed(row):
+        # A row that crashes the runner is open. Its built objects are removed afterwards,
+        # because a hundred copies of the top-level build do not fit on a CI disk.
         start = time.monotonic()
-        result = mutant(row, resolved, top_level)
+        try:
+            result = mutant(row, resolved, top_level)
+        except OSError as error:
+            result = (f"error ({error})", "")
+        for folder in sorted((WORK / row["id"]).rglob("obj"), reverse=True):
+            shutil.rmtree(folder, ignore_errors=True)
         return result, time.monotonic() - start
 
     states = {}
