@@ -679,6 +679,99 @@ No other shape was run against it. Before the first issue of a litmus access was
 at random, 60 iterations per placement of CoRR, and of MP and IRIW with fences, did not
 catch it.
 
+Planted bugs
+------------
+
+The planted-bug table (``dv/mutants/table.tsv``) holds deliberate test bugs. Each row is a
+one-line fault in the RTL, and ``make mutants`` applies it to a copy of the tree under
+``build/mutants/<id>/``, never to the product files. The copy is built and the row's test is
+run on it. A row is killed when its test fails, and a stop by the testbench's cycle watchdog
+counts as a failure. A build error or a wall-clock time-out is not a kill.
+
+Rows are drawn by ``scripts/mutants.py draw``, which brings every file under ``rtl/`` to at
+least one row of each kind:
+
+* control: a condition, or an assignment to a state, select, enable, hit or similar bit;
+* datapath: an assignment to a value, address, index or count;
+* handshake: a valid, ready, request, grant, take or accept, an age or order compare, or an
+  arbitration pointer.
+
+The reset synchronizer and the SRAM wrapper are exempt. Lines are drawn with ``shuf`` from a
+random source made from a fixed seed, and the fault of a line is taken from a fixed operator
+list by the row number, so the same table and tree give the same draw. A later draw only adds
+rows. A row leaves the table only when it does not build or its line is gone, and a row whose
+line has moved is applied at the one line with the same text.
+
+The operators swap ``==`` and ``!=``, ``<`` and ``<=``, ``>`` and ``>=``, ``&&`` and ``||``, or
+``&`` and ``|``, turn ``^`` into ``|``, turn ``+`` into ``-`` or a step of one into the opposite
+step, drop a ``!`` or ``~``, flip a one-bit constant, invert a condition, or hold a control or
+handshake signal at 0 or 1. The structural tops ``lw_top`` and ``lw_lsq`` have no logic of
+their own, so their rows change a port connection of an instance, as does a kind that a file
+has no expression line of:
+
+* ``drop_connection`` ties an input port to zero;
+* ``swap_connection`` connects the input port to the signal of another input port of the
+  same instance with the same declared width, picked by a hash of the seed and the row.
+
+The AMO ALU has no handshake or ordering logic, so its third row is a second datapath row, in
+the MIN and MAX compare.
+
+Each row names the test that kills it. A top-level test of ``dv/tests/list.txt`` or
+``dv/tests/litmus.txt`` is preferred, and a unit testbench is named only where no top-level
+test that was tried kills the row. ``scripts/mutants.py hunt`` builds a row once and runs a
+list of tests on it until one fails, which is how the tests of rows ``m042`` onward were
+chosen. Rows ``m002`` to ``m041`` keep the tests they were drawn with, mostly unit
+testbenches.
+
+A row that no test kills is proved equivalent with eqy, waived, or listed as a weakness of
+the testbench, with its reason in ``dv/mutants/resolved.tsv``. At most two rows may be waived.
+The proof reads the unit's files, may leave internal nets unmatched so that the logic reading
+them joins their partition, and treats reset as a free input, so a changed reset value is
+judged too. ``make mutants`` fails when a row is open (a survivor not listed, a build error, a
+time-out, or a test that fails on the unmutated tree) or when fewer than 90% of the rows not
+proved equivalent are killed.
+
+``make mutants`` prints, per unit, how many rows a top-level test killed, how many a unit
+testbench killed, and how many were stopped first by an assertion of a bound checker
+(``dv/checkers``), whatever the test. Checker stops are frequent in top-level tests, because
+the checkers see a fault inside the block before its effect reaches the models.
+
+The table below gives the outcome of the 104 rows. Rows ``m002`` to ``m041`` were run with
+``make mutants``. Rows ``m042`` to ``m108`` were run with ``scripts/mutants.py hunt``, which
+builds and judges a row the same way, and ``sc_no_lr`` was run against ``m050`` the same way.
+The final table has not yet been run as a whole with ``make mutants``, so its wall time is not
+known. Of the 96 rows not proved equivalent, 92 (95.8%) are killed.
+
+============ ==== ========= ========== ======= ========== ====== ========
+Unit         Rows Top-level Unit bench Checker Equivalent Waived Weakness
+============ ==== ========= ========== ======= ========== ====== ========
+atomics      13   8         0          3       2          0      0
+array        10   3         4          1       2          0      0
+coherence    7    2         1          3       0          1      0
+store buffer 11   1         4          6       0          0      0
+CSRs         3    1         2          0       0          0      0
+DTLB         12   6         3          1       1          0      1
+eviction     6    1         2          3       0          0      0
+LSQ          22   12        5          3       2          0      0
+MSHR file    14   2         4          5       1          1      1
+load pipe    3    1         1          1       0          0      0
+``lw_top``   3    3         0          0       0          0      0
+all          104  40        26         26      8          2      2
+============ ==== ========= ========== ======= ========== ====== ========
+
+The surviving rows that are not proved equivalent are these:
+
+* ``m009`` and ``m015`` are waived (reasons in ``dv/mutants/resolved.tsv``).
+* ``m065`` sets the DTLB's port 0 S2 valid at reset. A miss in the first cycle after reset
+  could start a walk if translation were on during reset, which no testbench does.
+* ``m101`` starts the MSHR fair-share window of thread 0 at 1 after reset, which matters only
+  to a miss presented in the first cycle after reset.
+
+``sc_no_lr`` was added for ``m050``, which sets thread 0's reservation at reset. Each thread
+takes line 0 in M and then issues SC.W and SC.D to it with no LR since reset. The reference
+model refuses every one of those SCs, and the test fails unless the model judged all four.
+Row ``m035`` is described with the litmus results.
+
 Not covered yet
 ---------------
 
