@@ -938,11 +938,12 @@ module tb_top;
   `include "tb_tests_cover.svh"
   `include "tb_tests_points.svh"
   `include "tb_tests_order.svh"
+  `include "tb_tests_mutants.svh"
 
   // TEST SELECTION
   initial begin
     int seed;
-    bit order_test;
+    bit found;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test= given");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -961,8 +962,9 @@ module tb_top;
     void'($value$plusargs("trace_pa=%h", core.trace_pa));
     objects_ready = 1;
     reset_block(6);
-    run_order_test(test_name, order_test);
-    if (!order_test) run_test(test_name);
+    run_order_test(test_name, found);
+    if (!found) run_mutant_test(test_name, found);
+    if (!found) run_test(test_name);
     $display("PASS %s", test_name);
     $finish;
   end
