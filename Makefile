@@ -21,7 +21,7 @@ MACRO_MODELS := dv/models/fakeram_256x64.v
 
 REQUIRED_TOOLS := verilator slang eqy python3 g++ make
 
-.PHONY: all lint test elab model mutants spike litmus check-tools clean
+.PHONY: all lint test elab model mutants spike litmus regress check-tools clean
 LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(LINT_BUILDS))
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
@@ -53,12 +53,12 @@ SIM_CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 SIM_BUILD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
   $(COVER_BUILD) -j {jobs} -MAKEFLAGS "$(SIM_CXX_OPT)" -f {files} --top-module {top} -Mdir {obj}
-SIM_RUN = {obj}/V{top} +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COVER_RUN) {args}
+SIM_RUN = {obj}/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} $(COVER_RUN) {args}
 
 include tools/tools.mk
 include dv/formal/formal.mk
 
-export SIM_BUILD SIM_RUN JOBS
+export SIM_BUILD SIM_RUN JOBS SEED
 
 test:
 	python3 scripts/run_tests.py --build $(BUILD)/test/$(SIM) $(if $(TESTS),--only $(TESTS)) $(if $(RESULTS),--results $(RESULTS))
@@ -80,6 +80,20 @@ spike:
 litmus:
 	python3 dv/litmus/rvwmo.py check
 	python3 scripts/run_tests.py --build $(BUILD)/litmus --litmus-list dv/tests/litmus_long.txt --litmus-only
+
+# RANDOM REGRESSION
+# Outside CI. Every random test runs on REGRESS_SEEDS seeds from one build, then the long
+# litmus list runs. Entries for single failing seeds are left out, because their base test
+# already runs them.
+REGRESS_SEEDS ?= 50
+REGRESS_TESTS := $(shell awk '$$1 ~ /^random_/ && $$2 == "+test=" $$1 { print $$1 }' dv/tests/list.txt)
+
+regress:
+	@test -n "$(REGRESS_TESTS)" || { echo "error: no random tests in dv/tests/list.txt" >&2; exit 1; }
+	status=0; \
+	python3 scripts/run_tests.py --build $(BUILD)/regress --only $(REGRESS_TESTS) --seeds $(REGRESS_SEEDS) || status=1; \
+	$(MAKE) litmus || status=1; \
+	exit $$status
 
 # PROTOCOL MODELS
 MODELS := $(basename $(notdir $(wildcard dv/model/*.m)))

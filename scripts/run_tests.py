@@ -47,7 +47,13 @@ def build(top, files, folder, jobs):
 
 def run(name, top, files, obj, folder, args):
     folder.mkdir(parents=True, exist_ok=True)
-    command = expand(os.environ["SIM_RUN"], files=files, top=top, obj=obj, run=folder, args=args)
+    words = args.split()
+    seed = os.environ.get("SEED") or "1"
+    for word in words:
+        if word.startswith("+sim_seed="):
+            seed = word.split("=", 1)[1]
+    args = " ".join(word for word in words if not word.startswith("+sim_seed="))
+    command = expand(os.environ["SIM_RUN"], files=files, top=top, obj=obj, run=folder, args=args, seed=seed)
     log = folder / "run.log"
     status = shell(command, log, RUN_TIMEOUT)
     if status == "timeout":
@@ -91,6 +97,20 @@ def read_list(path):
     return entries
 
 
+def seeded(tests, count):
+    # Seed k of a test listed with +seed=B is B * 1000 + k. It drives both the generator
+    # and the simulator's initial state, so the run name alone repeats a failure.
+    runs = {}
+    for name, args in tests.items():
+        words = args.split()
+        base = next((int(word.split("=", 1)[1]) for word in words if word.startswith("+seed=")), 1)
+        words = [word for word in words if not word.startswith(("+seed=", "+sim_seed="))]
+        for k in range(1, count + 1):
+            seed = base * 1000 + k
+            runs[f"{name}_s{seed}"] = (name, seed, " ".join(words + [f"+seed={seed}", f"+sim_seed={seed}"]))
+    return runs
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/test")
@@ -98,6 +118,8 @@ def main():
     parser.add_argument("--results")
     parser.add_argument("--litmus-list", default="dv/tests/litmus.txt")
     parser.add_argument("--litmus-only", action="store_true", help="run only the litmus list")
+    parser.add_argument("--seeds", type=int, default=0,
+                        help="run each top-level test on this many derived seeds, and fail on any failing seed")
     options = parser.parse_args()
     root = pathlib.Path(options.build)
     root.mkdir(parents=True, exist_ok=True)
@@ -122,6 +144,12 @@ def main():
     if not units and not tops and not litmus and not scripts:
         print("error: no tests found")
         return 1
+    if not 0 <= options.seeds < 1000:
+        print("error: --seeds takes 0 to 999")
+        return 1
+    runs = seeded(tops, options.seeds) if options.seeds else {}
+    if runs:
+        tops = {name: args for name, (_, _, args) in runs.items()}
 
     # BUILD AND RUN
     results = {}
@@ -165,13 +193,23 @@ def main():
     for name in sorted(set(expected) - set(order)):
         if not options.only:
             print(f"note: known-issue entry {name} names no test")
+    # SEED SUMMARY
+    # A known issue still counts here, because the regression is only clean when every seed passes.
+    seed_failures = 0
+    for test in dict.fromkeys(test for test, _, _ in runs.values()):
+        seeds = [(seed, name) for name, (owner, seed, _) in runs.items() if owner == test]
+        failing = [f"{seed}{' (known)' if name in expected else ''}" for seed, name in seeds
+                   if results[name][0] != "pass"]
+        seed_failures += len(failing)
+        print(f"{test}: {len(seeds) - len(failing)} of {len(seeds)} seeds passed"
+              + (f", failing seeds {' '.join(failing)}" if failing else ""))
     if options.results:
         with open(options.results, "w") as out:
             for name in order:
                 out.write(f"{name}\t{results[name][0]}\t{results[name][1]}\n")
     print(f"{known} known issues")
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return 1 if failed or seed_failures else 0
 
 
 if __name__ == "__main__":
