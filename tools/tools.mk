@@ -31,7 +31,7 @@ elab:
 # The simulator compiles and runs in one call, so the build step only checks the sources.
 ifeq ($(SIM),poppy)
 SIM_BUILD = $(POPPY) sim --lint-only -f {files} --top {top}
-SIM_RUN   = $(POPPY) sim -f {files} --top {top} --seed $(SEED) -initreg random:$(SEED) --cache {obj} {args}
+SIM_RUN   = $(POPPY) sim -f {files} --top {top} --seed {seed} -initreg random:{seed} --cache {obj} {args}
 endif
 
 # One top-level test on the simulator: make sim TEST=<name>
