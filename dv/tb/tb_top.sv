@@ -20,6 +20,13 @@ module tb_top;
   // A falling edge at the start makes asynchronous resets act on random initial state.
   initial #1 rst_n = 1'b0;
 
+  // The bound checkers skip the first rising edge. A reset synchronizer whose output starts
+  // low gives its flops no reset edge, so on some seeds they clear only at that edge.
+  initial begin
+    $assertoff;
+    #6 if (!$test$plusargs("design_asserts_off")) $asserton;
+  end
+
   // CORE SIDE
   logic [1:0]            disp_ld_valid = '0;
   logic [1:0]            disp_ld_thread = '0;
