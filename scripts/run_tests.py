@@ -52,6 +52,8 @@ def run(name, top, files, obj, folder, args):
     for word in words:
         if word.startswith("+sim_seed="):
             seed = word.split("=", 1)[1]
+        if word.startswith("+test="):
+            name = word.split("=", 1)[1]
     args = " ".join(word for word in words if not word.startswith("+sim_seed="))
     command = expand(os.environ["SIM_RUN"], files=files, top=top, obj=obj, run=folder, args=args, seed=seed)
     log = folder / "run.log"
