@@ -1096,6 +1096,10 @@ class tb_core;
         tb_op op;
         op = prog[t][i];
         if (robq[t].size() + i >= max_inflight || robq[t].size() + i >= max_inflight_t[t]) break;
+        // Keep the ROB ids in flight within half the id space, where the age compare holds.
+        // A flush restarts the ids one above the flushed one, so flushes behind an atomic that
+        // waits at the head widen the span.
+        if (robq[t].size() > 0 && ((rb - robq[t][0].rob) & 255) >= 128) break;
         if (op.kind == K_LD) begin
           if (ld_used + lds.size() >= 2) break;
           lds.push_back(op);
