@@ -633,8 +633,7 @@ placement, on fixed seeds. ``make litmus`` runs the model check and the long lis
 ``dv/tests/litmus_long.txt`` outside CI, with 150 iterations per shape and placement. In
 ``make test`` with two jobs on a loaded machine, each short run took 11 to 20 s and the
 testbench build about three minutes. The short AMO and LR/SC runs (``litmus_amo``,
-``litmus_lrsc``) pass. Their long versions in ``make litmus`` have not been run since the
-atomics unit was connected.
+``litmus_lrsc``) pass, and so do their long versions in ``make litmus``.
 
 Litmus results
 ~~~~~~~~~~~~~~
@@ -647,15 +646,15 @@ outcomes, which the run checks.
 ========== ============================ ============ ============
 Shape      Outcome                      cross        pair
 ========== ============================ ============ ============
-MP         r0=1 r1=0                    5            0
-SB         r0=0 r1=0                    92           126
+MP         r0=1 r1=0                    1            2
+SB         r0=0 r1=0                    94           123
 LB         r0=1 r1=1                    0            0
 CoRR       r0=1 r1=0 (forbidden)        0            0
-2+2W       x=1 y=1                      4            0
+2+2W       x=1 y=1                      7            0
 IRIW       r0=1 r1=0 r2=1 r3=0          0            0
 ========== ============================ ============ ============
 
-Four relaxed outcomes are never reached, so the perturbation does not show that the
+Three relaxed outcomes are never reached, so the perturbation does not show that the
 block may produce them:
 
 * LB (r0=1 r1=1) in both placements. A store becomes visible only after it commits, and it
@@ -667,9 +666,6 @@ block may produce them:
   never to appear either.
 * 2+2W (x=1 y=1) in the pair placement, where both writers share one L1. It needs both
   threads' stores to drain out of program order in overlapping windows.
-* MP (r0=1 r1=0) in the pair placement, where writer and reader share one L1. An earlier
-  build of the testbench, which drew the node order from the simulator's own generator,
-  saw it twice in 150 iterations, so it is reachable but rare.
 
 The planted bug ``m035`` (``dv/mutants/table.tsv``) drops the ordering notification of
 probes. ``litmus_corr`` kills it: CoRR in the cross placement reads r0=1 r1=0 in iteration
@@ -678,6 +674,60 @@ twice and seeds 7 and 9 never, and the pair placement and CoRR with fences never
 No other shape was run against it. Before the first issue of a litmus access was delayed
 at random, 60 iterations per placement of CoRR, and of MP and IRIW with fences, did not
 catch it.
+
+Random regression
+-----------------
+
+``make test`` runs each random test on one seed. ``make regress``, outside CI, runs every
+random test of the top-level list on ``REGRESS_SEEDS`` seeds each (50 by default) from one
+testbench build, and then runs ``make litmus``. The random tests are the lines whose name
+starts with ``random_`` and equals their ``+test`` value, so a line kept for one failing
+seed is not run again on 50 more. Seed k of a test listed with ``+seed=B`` is
+``B*1000+k``. It is given to the generator (``+seed``) and to the simulator's random
+initial state (``+verilator+seed`` in Verilator), so the run name alone repeats a run. The
+runner prints every test's pass count and failing seeds, and exits non-zero when any seed
+fails, a known issue included.
+
+A failing seed is added to the test list as a line of its own named after the run, for
+example ``random_s3_s303017 +test=random_s3 +seed=303017 +sim_seed=303017``, and to the
+known-issue list. The runner takes ``+sim_seed`` off the arguments and uses it as the
+simulator's seed in place of ``SEED``.
+
+Before ``make regress`` existed, every top-level test ran on simulator seed 1. On most
+other seeds every random test stopped at the first rising edge, before reset was
+released, on a reset assertion of a bound checker (in the CSB or the DTLB). A reset
+synchronizer whose output starts low gives its flops no reset edge in simulation, so they
+clear only at that first edge. ``tb_litmus`` already skipped the checkers there, and
+``tb_top`` now does the same.
+
+``make regress`` with ``JOBS=3`` gave the counts below for the random tests. They ran
+before the ROB id limit described next was added to the core model. The failing seed
+passes with it and stays in the test list as ``random_a2_s606007``, and the other seeds
+have not been run again since.
+
+============ ===== ======
+Test         Seeds Passed
+============ ===== ======
+random_s1    50    50
+random_s2    50    50
+random_s3    50    50
+random_s4    50    50
+random_a1    50    50
+random_a2    50    49
+random_c1    50    50
+============ ===== ======
+
+Seed 606007 of ``random_a2`` failed on a testbench fault, and fails the same way on
+simulator seed 1. An atomic of thread 0 waited at the head for the stores ahead of it to
+drain, while random flushes behind it each restarted the core model's ROB ids one above
+the flushed id. The thread then had ids 22 to 174 in flight, more than the 128 operations
+the interface specification allows, so the block and the model squashed different entries
+on a flush from id 25 and the next SQ index differed. The core model now stops dispatching
+a thread whose next id would be 128 or more above its oldest uncommitted one.
+
+The litmus part of that run did not build, because the shared disk was full at the time.
+``make litmus`` was then run on its own with the ROB id limit in place, and all 14 long
+runs passed. The litmus results above come from that run.
 
 Not covered yet
 ---------------
@@ -717,6 +767,13 @@ Not covered yet
   afterwards and the final image).
 * The testbench has been run in Verilator and in the simulator, without coverage
   collection in either.
+* Directed tests, unit testbenches and the litmus runs use simulator seed 1 and one
+  generator seed each, in ``make regress`` as well. Only the random tests run on other
+  seeds, so the directed scenarios never start from another random initial state.
+* The bound checkers and the testbench's quiet check skip the first rising edge, so an
+  output that is high on that edge alone is not caught.
+* The core model keeps the ROB ids in flight of a thread within 128 of its oldest. Whether
+  any run reaches that limit, where the age compare is tightest, is not measured.
 * The reference model does not yet apply the commit slot ordering rule of the interface
   specification, and no directed test commits a flagged load together with a younger
   store of its thread. Random tests pair load and store commits of one thread only in
