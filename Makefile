@@ -25,7 +25,7 @@ REQUIRED_TOOLS := verilator slang eqy python3 g++ make
 REQUIRED_VARS  := FLOW_HOME
 REQUIRED_FILES  = $(SRAM_MACRO_V)
 
-.PHONY: all lint test elab model mutants spike litmus check-tools clean
+.PHONY: all lint test elab model mutants spike litmus regress check-tools clean
 LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(LINT_BUILDS))
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
@@ -58,12 +58,12 @@ SIM_CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 SIM_BUILD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
   $(COVER_BUILD) -j {jobs} -MAKEFLAGS "$(SIM_CXX_OPT)" -f {files} --top-module {top} -Mdir {obj}
-SIM_RUN = {obj}/V{top} +verilator+rand+reset+2 +verilator+seed+$(SEED) $(COVER_RUN) {args}
+SIM_RUN = {obj}/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} $(COVER_RUN) {args}
 
 include tools/tools.mk
 include dv/formal/formal.mk
 
-export SIM_BUILD SIM_RUN JOBS
+export SIM_BUILD SIM_RUN JOBS SEED
 
 TEST_DIR     = $(BUILD)/test/$(SIM)
 TEST_RESULTS = $(if $(RESULTS),$(RESULTS),$(TEST_DIR)/results.tsv)
@@ -92,6 +92,20 @@ spike:
 litmus:
 	python3 dv/litmus/rvwmo.py check
 	python3 scripts/run_tests.py --build $(BUILD)/litmus --litmus-list dv/tests/litmus_long.txt --litmus-only
+
+# RANDOM REGRESSION
+# Outside CI. Every random test runs on REGRESS_SEEDS seeds from one build, then the long
+# litmus list runs. Entries for single failing seeds are left out, because their base test
+# already runs them.
+REGRESS_SEEDS ?= 50
+REGRESS_TESTS := $(shell awk '$$1 ~ /^random_/ && $$2 == "+test=" $$1 { print $$1 }' dv/tests/list.txt)
+
+regress:
+	@test -n "$(REGRESS_TESTS)" || { echo "error: no random tests in dv/tests/list.txt" >&2; exit 1; }
+	status=0; \
+	python3 scripts/run_tests.py --build $(BUILD)/regress --only $(REGRESS_TESTS) --seeds $(REGRESS_SEEDS) || status=1; \
+	$(MAKE) litmus || status=1; \
+	exit $$status
 
 # PROTOCOL MODELS
 MODELS := $(basename $(notdir $(wildcard dv/model/*.m)))

@@ -846,8 +846,7 @@ placement, on fixed seeds. ``make litmus`` runs the model check and the long lis
 ``dv/tests/litmus_long.txt`` outside CI, with 150 iterations per shape and placement. In
 ``make test`` with two jobs on a loaded machine, each short run took 11 to 20 s and the
 testbench build about three minutes. The short AMO and LR/SC runs (``litmus_amo``,
-``litmus_lrsc``) pass. Their long versions in ``make litmus`` have not been run since the
-atomics unit was connected.
+``litmus_lrsc``) pass, and so do their long versions in ``make litmus``.
 
 Litmus results
 ~~~~~~~~~~~~~~
@@ -860,15 +859,15 @@ outcomes, which the run checks.
 ========== ============================ ============ ============
 Shape      Outcome                      cross        pair
 ========== ============================ ============ ============
-MP         r0=1 r1=0                    5            0
-SB         r0=0 r1=0                    92           126
+MP         r0=1 r1=0                    1            2
+SB         r0=0 r1=0                    94           123
 LB         r0=1 r1=1                    0            0
 CoRR       r0=1 r1=0 (forbidden)        0            0
-2+2W       x=1 y=1                      4            0
+2+2W       x=1 y=1                      7            0
 IRIW       r0=1 r1=0 r2=1 r3=0          0            0
 ========== ============================ ============ ============
 
-Four relaxed outcomes are never reached, so the perturbation does not show that the
+Three relaxed outcomes are never reached, so the perturbation does not show that the
 block may produce them:
 
 * LB (r0=1 r1=1) in both placements. A store becomes visible only after it commits, and it
@@ -880,9 +879,6 @@ block may produce them:
   never to appear either.
 * 2+2W (x=1 y=1) in the pair placement, where both writers share one L1. It needs both
   threads' stores to drain out of program order in overlapping windows.
-* MP (r0=1 r1=0) in the pair placement, where writer and reader share one L1. An earlier
-  build of the testbench, which drew the node order from the simulator's own generator,
-  saw it twice in 150 iterations, so it is reachable but rare.
 
 The planted bug ``m035`` (``dv/mutants/table.tsv``) drops the ordering notification of
 probes. ``litmus_corr`` kills it: CoRR in the cross placement reads r0=1 r1=0 in iteration
@@ -949,7 +945,6 @@ store.
 Measured by ``make test``, after exclusions:
 
 File under ``rtl/``       Lines              Branches
-========================= ================== ================
 ``amo/lw_amo.v``          43/43 (100.0%)     60/60 (100.0%)
 ``amo/lw_amo_alu.v``      14/14 (100.0%)     24/24 (100.0%)
 ``amo/lw_amo_port.v``     n/a                22/22 (100.0%)
@@ -1085,18 +1080,67 @@ The surviving rows that are not proved equivalent are these:
 takes line 0 in M and then issues SC.W and SC.D to it with no LR since reset. The reference
 model refuses every one of those SCs, and the test fails unless the model judged all four.
 Row ``m035`` is described with the litmus results.
+=======
+Random regression
+-----------------
+
+``make test`` runs each random test on one seed. ``make regress``, outside CI, runs every
+random test of the top-level list on ``REGRESS_SEEDS`` seeds each (50 by default) from one
+testbench build, and then runs ``make litmus``. The random tests are the lines whose name
+starts with ``random_`` and equals their ``+test`` value, so a line kept for one failing
+seed is not run again on 50 more. Seed k of a test listed with ``+seed=B`` is
+``B*1000+k``. It is given to the generator (``+seed``) and to the simulator's random
+initial state (``+verilator+seed`` in Verilator), so the run name alone repeats a run. The
+runner prints every test's pass count and failing seeds, and exits non-zero when any seed
+fails, a known issue included.
+
+A failing seed is added to the test list as a line of its own named after the run, for
+example ``random_s3_s303017 +test=random_s3 +seed=303017 +sim_seed=303017``, and to the
+known-issue list. The runner takes ``+sim_seed`` off the arguments and uses it as the
+simulator's seed in place of ``SEED``.
+
+Before ``make regress`` existed, every top-level test ran on simulator seed 1. On most
+other seeds every random test stopped at the first rising edge, before reset was
+released, on a reset assertion of a bound checker (in the CSB or the DTLB). A reset
+synchronizer whose output starts low gives its flops no reset edge in simulation, so they
+clear only at that first edge. ``tb_litmus`` already skipped the checkers there, and
+``tb_top`` now does the same.
+
+``make regress`` with ``JOBS=3`` gave the counts below for the random tests. They ran
+before the ROB id limit described next was added to the core model. The failing seed
+passes with it and stays in the test list as ``random_a2_s606007``, and the other seeds
+have not been run again since.
+
+============ ===== ======
+Test         Seeds Passed
+============ ===== ======
+random_s1    50    50
+random_s2    50    50
+random_s3    50    50
+random_s4    50    50
+random_a1    50    50
+random_a2    50    49
+random_c1    50    50
+============ ===== ======
+
+Seed 606007 of ``random_a2`` failed on a testbench fault, and fails the same way on
+simulator seed 1. An atomic of thread 0 waited at the head for the stores ahead of it to
+drain, while random flushes behind it each restarted the core model's ROB ids one above
+the flushed id. The thread then had ids 22 to 174 in flight, more than the 128 operations
+the interface specification allows, so the block and the model squashed different entries
+on a flush from id 25 and the next SQ index differed. The core model now stops dispatching
+a thread whose next id would be 128 or more above its oldest uncommitted one.
+
+The litmus part of that run did not build, because the shared disk was full at the time.
+``make litmus`` was then run on its own with the ROB id limit in place, and all 14 long
+runs passed. The litmus results above come from that run.
 
 Not covered yet
 ---------------
 
-* Functional coverage sees the ports only. Way choice, which of the MSHR floor, cap and
-  fair share refused a miss, the write-back buffer share and bank fairness are not observed
-  directly, only through the isolation and fairness figures.
 * Whether a probe met a locked line is inferred from its timing against the AMO's issue
   and answer. The lock itself is not visible at the ports. Busy replays are counted and
   printed by ``probe_locked_line`` but not required.
-* ``amo_partial_drain`` does not measure whether the AMO and the drain actually met on
-  the word. The lock and pin exclusion itself is asserted in every top-level test.
 * ``lrsc_spin_probe`` stops at a watchdog of 200,000 cycles. The specification states no
   cycle bound for a spin of this size, only the per-probe wait of 128 cycles.
 * Ordering-hazard reports are required only in the windows the ports show. After a clean
@@ -1105,9 +1149,6 @@ Not covered yet
   missing report is caught only through CoRR and stale values reaching commit.
 * The sum of both threads' CSB occupancy is not checked, because the two counters are read
   in different cycles.
-* Whether a secondary miss merged at a given cycle is seen only through its answer (miss and
-  a late answer, or data). ``merge_last_beat`` shows offset 0, but which cycle the array
-  write takes inside the block is not visible at the ports.
 * The probe and victim sweeps cover every offset around the drain, but which offset met the
   drain's read cycle or the MSHR's allocation cycle cannot be seen at the ports. The sweeps
   are judged by the change of answer across them.
@@ -1128,6 +1169,13 @@ Not covered yet
 * Line coverage counts source lines of procedural blocks and branch coverage the arms of
   ``if`` and of conditional operators. No expression or toggle coverage is collected, so a
   full table does not mean that every term of a condition has been seen both ways.
+* Directed tests, unit testbenches and the litmus runs use simulator seed 1 and one
+  generator seed each, in ``make regress`` as well. Only the random tests run on other
+  seeds, so the directed scenarios never start from another random initial state.
+* The bound checkers and the testbench's quiet check skip the first rising edge, so an
+  output that is high on that edge alone is not caught.
+* The core model keeps the ROB ids in flight of a thread within 128 of its oldest. Whether
+  any run reaches that limit, where the age compare is tightest, is not measured.
 * The reference model does not predict ``iss_ld_ready[1]``, so the refill cycle of the
   store micro-TLB and the first cycle a reissued store hits are checked only in the DTLB
   unit testbench, together with superpage entries, read permission for LR, and the clear
