@@ -558,6 +558,7 @@ end of the bound checkers. ``make test COVERAGE=1`` builds the testbench with Ve
 ``*`` when any test of ``make test`` may. Points that belong to a directed test are listed
 below with that test. The others are hit by the random and Spike runs.
 
+=============================== ======================================== ================================
 Point                           Event                                    Test
 =============================== ======================================== ================================
 ``mshr_targets_full_t0``, t1    a load refused because its thread holds  ``mshr_targets_full``
@@ -647,7 +648,6 @@ a line whose grant is held and fails when more than 7 merge or none is refused. 
 asks for thread 1 misses into the set of a thread 0 AMO on a dirty line from 4 cycles before
 the AMO to 11 after. The block takes them from 1 cycle before to 11 after, and the test fails
 when no miss was issued from 4 cycles before the AMO to its answer.
-=======
 Functional coverage
 -------------------
 
@@ -881,8 +881,9 @@ block may produce them:
   threads' stores to drain out of program order in overlapping windows.
 
 The planted bug ``m035`` (``dv/mutants/table.tsv``) drops the ordering notification of
-probes. ``litmus_corr`` kills it: CoRR in the cross placement reads r0=1 r1=0 in iteration
-1 of its fixed seed. The catch is rare. In 40 cross iterations per seed, seed 44 failed
+probes. Its row names ``order_probe``, which kills it on every seed tried. ``litmus_corr``
+also catches it: CoRR in the cross placement reads r0=1 r1=0 in iteration 1 of its fixed
+seed. That catch is rare. In 40 cross iterations per seed, seed 44 failed
 twice and seeds 7 and 9 never, and the pair placement and CoRR with fences never failed.
 No other shape was run against it. Before the first issue of a litmus access was delayed
 at random, 60 iterations per placement of CoRR, and of MP and IRIW with fences, did not
@@ -944,7 +945,9 @@ store.
 
 Measured by ``make test``, after exclusions:
 
+========================= ================== ================
 File under ``rtl/``       Lines              Branches
+========================= ================== ================
 ``amo/lw_amo.v``          43/43 (100.0%)     60/60 (100.0%)
 ``amo/lw_amo_alu.v``      14/14 (100.0%)     24/24 (100.0%)
 ``amo/lw_amo_port.v``     n/a                22/22 (100.0%)
@@ -987,7 +990,6 @@ machine, ``make test`` took 842 s of CPU time and 9 min 40 s with coverage, and 
 the wall times are long. Single runs of ``random_s2``, ``spike_workset`` and
 ``same_set_double_miss`` took 7% to 12% more CPU time with coverage. The remainder goes to
 the larger builds, which were not timed apart.
-=======
 Planted bugs
 ------------
 
@@ -1033,7 +1035,8 @@ chosen. Rows ``m002`` to ``m041`` keep the tests they were drawn with, mostly un
 testbenches.
 
 A row that no test kills is proved equivalent with eqy, waived, or listed as a weakness of
-the testbench, with its reason in ``dv/mutants/resolved.tsv``. At most two rows may be waived.
+the testbench, with its reason in ``dv/mutants/resolved.tsv``. At most two rows may be waived or
+listed as weaknesses together.
 The proof reads the unit's files, may leave internal nets unmatched so that the logic reading
 them joins their partition, and treats reset as a free input, so a changed reset value is
 judged too. ``make mutants`` fails when a row is open (a survivor not listed, a build error, a
@@ -1049,7 +1052,7 @@ The table below gives the outcome of the 104 rows. Rows ``m002`` to ``m041`` wer
 ``make mutants``. Rows ``m042`` to ``m108`` were run with ``scripts/mutants.py hunt``, which
 builds and judges a row the same way, and ``sc_no_lr`` was run against ``m050`` the same way.
 The final table has not yet been run as a whole with ``make mutants``, so its wall time is not
-known. Of the 96 rows not proved equivalent, 92 (95.8%) are killed.
+known. Of the 96 rows not proved equivalent, 94 (97.9%) are killed.
 
 ============ ==== ========= ========== ======= ========== ====== ========
 Unit         Rows Top-level Unit bench Checker Equivalent Waived Weakness
@@ -1059,28 +1062,26 @@ array        10   3         4          1       2          0      0
 coherence    7    2         1          3       0          1      0
 store buffer 11   1         4          6       0          0      0
 CSRs         3    1         2          0       0          0      0
-DTLB         12   6         3          1       1          0      1
+DTLB         12   6         3          2       1          0      0
 eviction     6    1         2          3       0          0      0
 LSQ          22   12        5          3       2          0      0
-MSHR file    14   2         4          5       1          1      1
+MSHR file    14   2         4          6       1          1      0
 load pipe    3    1         1          1       0          0      0
 ``lw_top``   3    3         0          0       0          0      0
-all          104  40        26         26      8          2      2
+all          104  40        26         28      8          2      0
 ============ ==== ========= ========== ======= ========== ====== ========
 
-The surviving rows that are not proved equivalent are these:
-
-* ``m009`` and ``m015`` are waived (reasons in ``dv/mutants/resolved.tsv``).
-* ``m065`` sets the DTLB's port 0 S2 valid at reset. A miss in the first cycle after reset
-  could start a walk if translation were on during reset, which no testbench does.
-* ``m101`` starts the MSHR fair-share window of thread 0 at 1 after reset, which matters only
-  to a miss presented in the first cycle after reset.
+The only survivors that are not proved equivalent are ``m009`` and ``m015``, which are
+waived (reasons in ``dv/mutants/resolved.tsv``). ``m065`` sets the DTLB's port 0 S2 valid at
+reset and ``m101`` starts thread 0's fair-share window at 1 after reset. Neither reaches a port
+unless a miss is presented in the first cycle after reset, and both are stopped by checker
+assertions that the DTLB's S2 valids and the MSHR allocator's fair-share windows are clear
+from the second cycle of reset.
 
 ``sc_no_lr`` was added for ``m050``, which sets thread 0's reservation at reset. Each thread
 takes line 0 in M and then issues SC.W and SC.D to it with no LR since reset. The reference
 model refuses every one of those SCs, and the test fails unless the model judged all four.
-Row ``m035`` is described with the litmus results.
-=======
+Row ``m035``, which drops the probe's ordering notification, is killed by ``order_probe``.
 Random regression
 -----------------
 
@@ -1181,3 +1182,4 @@ Not covered yet
   unit testbench, together with superpage entries, read permission for LR, and the clear
   on a context change. ``store_throughput_sv39`` only requires at least one refill
   cycle.
+

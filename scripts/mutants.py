@@ -504,7 +504,8 @@ def run(options):
     if not rows:
         sys.exit(f"error: no rows in {TABLE}")
     resolved = read_resolved()
-    waived = [key for key, entry in resolved.items() if entry["how"] == "waived"]
+    # A survivor listed as a weakness is waived all the same, so it counts against the limit.
+    waived = [key for key, entry in resolved.items() if entry["how"] in ("waived", "weakness")]
     if len(waived) > MAX_WAIVED:
         sys.exit(f"error: {len(waived)} waived mutants, at most {MAX_WAIVED} allowed")
     jobs = int(os.environ.get("JOBS") or os.cpu_count())

@@ -103,6 +103,12 @@ module lw_dtlb_checker #(
     end
   end
 
+  // A flop behind the synchronizer can miss the reset edge in simulation and clear only at
+  // the first clock of reset, so the stage valids are checked from the second one.
+  a_reset_clears_s2 :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> valid_s2 == 2'b00 && !micro_valid_s2)
+  else $error("DTLB: an S2 lookup is valid during reset");
+
   // WALKER PORT
   a_one_walk_per_thread :
   assert property (@(posedge clk) disable iff (!rst_n)

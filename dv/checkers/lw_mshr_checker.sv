@@ -308,6 +308,13 @@ module lw_mshr_checker #(
         vic_req_valid && fb_hold[f] && fb_src[f] == vic_req_mshr |=> !fb_hold[f]);
   end
 
+  // RESET VALUES
+  // A flop behind the synchronizer can miss the reset edge in simulation and clear only at
+  // the first clock of reset, so the reset values are checked from the second one.
+  a_reset_clears_fair_window :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> u_alloc.refused_recent == 2'b00)
+  else $error("lw_mshr: a fair-share window is open during reset");
+
   // FORMAL TWINS
   // The properties of the MSHR proofs, for every target and line at the bound size.
   logic twin_dup_line;
