@@ -943,25 +943,25 @@ GrantData beat of another source between the two beats of a grant, which must ra
 reach the wait. It is kept as a check of an AMO refill beside the other thread's waiting
 store.
 
-Measured by ``make test``, after exclusions:
+Measured by ``make test`` on the design as it stands, after exclusions:
 
 ========================= ================== ================
 File under ``rtl/``       Lines              Branches
 ========================= ================== ================
 ``amo/lw_amo.v``          43/43 (100.0%)     60/60 (100.0%)
 ``amo/lw_amo_alu.v``      14/14 (100.0%)     24/24 (100.0%)
-``amo/lw_amo_port.v``     n/a                22/22 (100.0%)
+``amo/lw_amo_port.v``     n/a                24/24 (100.0%)
 ``amo/lw_amo_resv.v``     12/12 (100.0%)     16/16 (100.0%)
 ``array/lw_array.v``      13/13 (100.0%)     10/10 (100.0%)
 ``array/lw_array_tags.v`` 32/32 (100.0%)     36/36 (100.0%)
-``array/lw_bank_arb.v``   18/18 (100.0%)     20/20 (100.0%)
-``coh/lw_coh.v``          48/48 (100.0%)     38/38 (100.0%)
+``array/lw_bank_arb.v``   17/17 (100.0%)     22/22 (100.0%)
+``coh/lw_coh.v``          48/48 (100.0%)     40/40 (100.0%)
 ``coh/lw_coh_probe.v``    35/35 (100.0%)     36/36 (100.0%)
 ``common/lw_rst_sync.v``  1/1 (100.0%)       2/2 (100.0%)
 ``common/lw_sram_1p.v``   n/a                n/a
-``csb/lw_csb.v``          69/69 (100.0%)     42/42 (100.0%)
+``csb/lw_csb.v``          74/74 (100.0%)     40/40 (100.0%)
 ``csb/lw_csb_drain.v``    35/35 (100.0%)     58/58 (100.0%)
-``csr/lw_csr.v``          38/38 (100.0%)     38/38 (100.0%)
+``csr/lw_csr.v``          45/45 (100.0%)     38/38 (100.0%)
 ``dtlb/lw_dtlb.v``        50/50 (100.0%)     20/20 (100.0%)
 ``dtlb/lw_dtlb_micro.v``  44/44 (100.0%)     22/22 (100.0%)
 ``dtlb/lw_dtlb_port.v``   23/23 (100.0%)     10/10 (100.0%)
@@ -972,16 +972,16 @@ File under ``rtl/``       Lines              Branches
 ``lsq/lw_lq_search.v``    66/66 (100.0%)     22/22 (100.0%)
 ``lsq/lw_lsq.v``          n/a                n/a
 ``lsq/lw_lsq_ctrl.v``     7/7 (100.0%)       6/6 (100.0%)
-``lsq/lw_sq.v``           62/62 (100.0%)     46/46 (100.0%)
+``lsq/lw_sq.v``           71/71 (100.0%)     48/48 (100.0%)
 ``lsq/lw_sq_fwd.v``       27/27 (100.0%)     14/14 (100.0%)
 ``lsq/lw_st_pipe.v``      39/39 (100.0%)     10/10 (100.0%)
 ``lw_top.v``              n/a                n/a
-``mshr/lw_fill_buffer.v`` 97/97 (100.0%)     66/66 (100.0%)
+``mshr/lw_fill_buffer.v`` 100/100 (100.0%)   72/72 (100.0%)
 ``mshr/lw_mshr.v``        9/9 (100.0%)       6/6 (100.0%)
 ``mshr/lw_mshr_alloc.v``  125/125 (100.0%)   53/53 (100.0%)
-``mshr/lw_mshr_entry.v``  49/49 (100.0%)     56/56 (100.0%)
+``mshr/lw_mshr_entry.v``  58/58 (100.0%)     72/72 (100.0%)
 ``pipe/lw_load_pipe.v``   88/88 (100.0%)     26/26 (100.0%)
-whole RTL                 1220/1220 (100.0%) 903/903 (100.0%)
+whole RTL                 1252/1252 (100.0%) 931/931 (100.0%)
 ========================= ================== ================
 
 Coverage costs about a fifth more CPU time. Back to back with ``JOBS=3`` on the shared 8-core
