@@ -91,6 +91,24 @@ def routing(logs, reports):
     return violations, listed
 
 
+def nets(reports):
+    path = reports / "6_finish_nets.rpt"
+    figures = {}
+    for line in read(path):
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"(signal nets|unrouted nets) ([0-9]+)", line.strip())
+        if not match:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        figures[match.group(1)] = int(match.group(2))
+    for name in ("signal nets", "unrouted nets"):
+        if name not in figures:
+            raise ReportError(f"{path}: no count of {name}")
+    if not figures["signal nets"]:
+        raise ReportError(f"{path}: no signal nets counted")
+    return figures
+
+
 # AREA AND CELLS
 def area(logs):
     path = logs / "6_report.log"
@@ -139,6 +157,7 @@ def main():
         timing = corner_timing(reports, "6_finish")
         paths = setup_paths(reports, "6_finish")
         violations, listed = routing(logs, reports)
+        census_nets = nets(reports)
         design_area, utilization = area(logs)
         cells = census(results)
     except ReportError as error:
@@ -159,9 +178,13 @@ def main():
                 missed.append(f"{check} at {corner} ({wns:.2f} ps)")
 
     print()
-    print(f"Router: {violations} DRC violations left ({listed} listed in 5_route_drc.rpt), every net routed")
+    print(f"Router: {violations} DRC violations left ({listed} listed in 5_route_drc.rpt)")
     if violations or listed:
-        missed.append(f"{violations} DRC violations")
+        missed.append(f"{max(violations, listed)} DRC violations")
+    unrouted = census_nets["unrouted nets"]
+    print(f"Nets: {census_nets['signal nets']} signal nets, {unrouted} unrouted")
+    if unrouted:
+        missed.append(f"{unrouted} unrouted nets")
     print(f"Design area {design_area:.0f} um2, utilization {utilization:.0f}%")
     print(f"Cells {sum(cells.values())}, flops {flops}, macros {macros} ({MACRO})")
     if macros != MACRO_COUNT:
