@@ -133,7 +133,7 @@ def census(results):
                 raise ReportError(f"{path}: more than one module, the netlist is not flat")
             in_module = True
             continue
-        match = re.fullmatch(r"([A-Za-z_][A-Za-z0-9_]*) +(\\\S+|[A-Za-z_][A-Za-z0-9_$]*) +\(", text)
+        match = re.match(r"([A-Za-z_][A-Za-z0-9_]*) +(\\\S+|[A-Za-z_][A-Za-z0-9_$]*) +\(", text)
         if not match:
             continue
         cell = match.group(1)
