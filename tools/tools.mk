@@ -158,12 +158,15 @@ $(GLS_RUNS): gls-%: gls-files
 # inputs in its own folder, so they go one folder below it. The macro is given by its
 # Liberty file alone, because the stages name it and a box file beside the Liberty cell is
 # refused. The reference holds x (see ref.findings), which the job lets take any value
-# (golden_x: dont_care).
+# (golden_x: dont_care). Both designs start from rst_n held low for EQ_RESET_CYCLES
+# clocks, as synthesis assumes. Without a reset the run on the reduced layout found no
+# relation between the registers and ended without a verdict.
 EQCHECK     ?= eqcheck
 EQ_DIR      ?= $(BUILD)/eqcheck
 EQ_NETLIST  ?= $(LAYOUT_RESULTS)/6_final.v
 EQ_THREADS  ?= 2
 EQ_WALL     ?= 3600
+EQ_RESET_CYCLES ?= 4
 EQ_LIBS      = $(SYNTH_LIBS_WC)
 
 .PHONY: eqcheck
@@ -193,6 +196,8 @@ eqcheck:
 	  echo "golden_x: dont_care"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
+	  echo "reset: {rst_n: 0}"; \
+	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "threads: $(EQ_THREADS)"; \
 	  echo "budget_wall_s: $(EQ_WALL)"; \
