@@ -196,10 +196,7 @@ module gls_port_check #(
   gls_payload #(1, 2 + PA_W + SRC_W, "acq") u_acq (clk, armed, acq_valid, {acq_op, acq_addr, acq_source});
   gls_payload #(1, 4 + PA_W + SRC_W + 1, "rel") u_rel (clk, armed, rel_valid,
     {rel_op, rel_param, rel_addr, rel_source, rel_beat});
-
-  // Only ReleaseData (0) and ProbeAckData (2) carry a beat, so rel_data is free on
-  // ProbeAck and GrantAck. An unknown rel_op is caught by the rel check above.
-  gls_payload #(1, 256, "rel_data") u_rel_data (clk, armed, rel_valid & ~rel_op[0], rel_data);
+  gls_payload #(1, 256, "rel_data") u_rel_data (clk, armed, rel_valid, rel_data);
 endmodule
 
 // BINDINGS
