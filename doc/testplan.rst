@@ -1048,27 +1048,29 @@ testbench killed, and how many were stopped first by an assertion of a bound che
 (``dv/checkers``), whatever the test. Checker stops are frequent in top-level tests, because
 the checkers see a fault inside the block before its effect reaches the models.
 
-The table below gives the outcome of the 104 rows. Rows ``m002`` to ``m041`` were run with
-``make mutants``. Rows ``m042`` to ``m108`` were run with ``scripts/mutants.py hunt``, which
-builds and judges a row the same way, and ``sc_no_lr`` was run against ``m050`` the same way.
-The final table has not yet been run as a whole with ``make mutants``, so its wall time is not
-known. Of the 96 rows not proved equivalent, 94 (97.9%) are killed.
+The table below gives the outcome of the 103 rows as ``make mutants`` printed it in the
+last full run, with three rows settled after it. Row ``m100`` left the table because the
+late-answer fix removed its line. ``m059`` survived ``random_s3`` once the timing work had
+changed that run's traffic, and now names ``probe_tos_ton``, which kills it. The proof of
+``m026`` failed once the bank arbiter's nets were renamed, and passed again with the new
+names left unmatched. Of the 95 rows not proved equivalent, 93 (97.9%) are killed. The full
+run of ``make mutants`` took about 20 minutes of a 29-minute CI run on 8 cores.
 
 ============ ==== ========= ========== ======= ========== ====== ========
 Unit         Rows Top-level Unit bench Checker Equivalent Waived Weakness
 ============ ==== ========= ========== ======= ========== ====== ========
 atomics      13   8         0          3       2          0      0
 array        10   3         4          1       2          0      0
-coherence    7    2         1          3       0          1      0
+coherence    7    3         1          2       0          1      0
 store buffer 11   1         4          6       0          0      0
 CSRs         3    1         2          0       0          0      0
 DTLB         12   6         3          2       1          0      0
 eviction     6    1         2          3       0          0      0
-LSQ          22   12        5          3       2          0      0
-MSHR file    14   2         4          6       1          1      0
-load pipe    3    1         1          1       0          0      0
+LSQ          22   11        5          4       2          0      0
+MSHR file    13   2         3          6       1          1      0
+load pipe    3    0         1          2       0          0      0
 ``lw_top``   3    3         0          0       0          0      0
-all          104  40        26         28      8          2      0
+all          103  39        25         29      8          2      0
 ============ ==== ========= ========== ======= ========== ====== ========
 
 The only survivors that are not proved equivalent are ``m009`` and ``m015``, which are
