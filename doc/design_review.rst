@@ -116,11 +116,11 @@ or run that covers it. A test marked "planned" does not exist yet.
        cells, past the limit for full-size layout.
      - Low (flow)
      - The full-size block, with all 16 macros, goes through layout in the stock
-       ASAP7 flow. Two attempts reached the end of clock tree synthesis, with setup
-       repaired and, in the second, hold too, and were then ended for lack of memory on
-       the shared machine. No routed result exists yet ("Timing constraints", section
-       Layout).
-     - ``make layout``, not yet routed
+       ASAP7 flow. The first two attempts were ended for lack of memory on the shared
+       machine near the end of clock tree synthesis. The third routed with no DRC
+       violation and met setup, hold, recovery and removal at both corners, and the
+       reduced build routed too ("Timing constraints", section Layout).
+     - ``make layout``
    * - 14
      - A probe invalidates a line one cycle after a younger load read its tags. The
        load is still in its pipe, is not yet performed, and is not flagged. An older
