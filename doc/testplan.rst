@@ -1051,7 +1051,7 @@ the checkers see a fault inside the block before its effect reaches the models.
 The table below gives the outcome of the 103 rows as ``make mutants`` printed it in the
 last full run, with three rows settled after it. Row ``m100`` left the table because the
 late-answer fix removed its line. ``m059`` survived ``random_s3`` once the timing work had
-changed that run's traffic, and now names ``probe_tos_ton``, which kills it. The proof of
+changed that run's traffic, and now names ``random_a2``, whose final image check kills it. The proof of
 ``m026`` failed once the bank arbiter's nets were renamed, and passed again with the new
 names left unmatched. Of the 95 rows not proved equivalent, 93 (97.9%) are killed. The full
 run of ``make mutants`` took about 20 minutes of a 29-minute CI run on 8 cores.

@@ -470,7 +470,8 @@ def hunt_row(row, tests):
             log = folder / "build/test/top" / test / "run.log"
             log.parent.mkdir(parents=True, exist_ok=True)
             command = (os.environ["SIM_RUN"].replace("{obj}", "build/test/top/obj").replace("{top}", "tb_top")
-                       .replace("{run}", str(log.parent.relative_to(folder))).replace("{args}", arguments[test]))
+                       .replace("{run}", str(log.parent.relative_to(folder))).replace("{args}", arguments[test])
+                       .replace("{seed}", os.environ.get("SEED", "1")))
             try:
                 result = subprocess.run(command, shell=True, cwd=folder, capture_output=True, text=True,
                                         timeout=300)
