@@ -75,15 +75,9 @@ module lw_mshr_checker #(
   endfunction
 
   // UNIQUE LINES
+  // MSHRs are checked by a_twin_unique below.
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int a = 0; a < MSHRS; a++) begin
-        for (int b = a + 1; b < MSHRS; b++) begin
-          assert (!(mshr_valid[a] && mshr_valid[b] &&
-                    mshr_line[a*LINE_W+:LINE_W] == mshr_line[b*LINE_W+:LINE_W]))
-          else $error("lw_mshr: MSHRs %0d and %0d hold one line", a, b);
-        end
-      end
       for (int a = 0; a < FILL_BUFFERS; a++) begin
         for (int b = a + 1; b < FILL_BUFFERS; b++) begin
           assert (!(fb_valid[a] && fb_valid[b] &&

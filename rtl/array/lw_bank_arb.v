@@ -123,7 +123,7 @@ module lw_bank_arb #(
   wire [2:0] winner = case_winner[load_req];
 
   // The atomics client's grant is its own request, apart from the load requests.
-  assign gnt = prio ? PRIO_GNT : case_gnt[load_req] & ~PRIO_GNT;
+  assign gnt = prio ? PRIO_GNT : case_gnt[load_req];
 
   // STATE
   integer k;

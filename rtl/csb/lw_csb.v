@@ -120,7 +120,6 @@ module lw_csb #(
   integer                                 wait_i;
   integer                                 fwd_p;
   integer                                 fwd_i;
-  integer                                 merge_i;
   integer                                 payload_i;
 
   // ENTRY STATE
@@ -410,13 +409,7 @@ module lw_csb #(
   // Each entry is written under its own hit or free bit, so the search result is not encoded
   // into an index and decoded again ahead of the line-wide writes. A thread has at most one
   // open entry per line, so at most one entry merges.
-  reg [CSB_ENTRIES-1:0] merge_vec;
-
-  always @* begin
-    for (merge_i = 0; merge_i < CSB_ENTRIES; merge_i = merge_i + 1) begin
-      merge_vec[merge_i] = rst_n && cmt_valid && cmt_hit[merge_i] && !ent_closed_q[merge_i];
-    end
-  end
+  wire [CSB_ENTRIES-1:0] merge_vec = {CSB_ENTRIES{rst_n && cmt_valid}} & cmt_hit & ~ent_closed_q;
 
   always @(posedge clk) begin
     for (payload_i = 0; payload_i < CSB_ENTRIES; payload_i = payload_i + 1) begin

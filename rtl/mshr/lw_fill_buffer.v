@@ -119,6 +119,7 @@ module lw_fill_buffer #(
   localparam OFF_LSB = ROB_LSB + ROB_W;
   localparam SIZE_LSB = OFF_LSB + 6;
   localparam SIGN_BIT = SIZE_LSB + 2;
+  localparam LAST_FB = FILL_BUFFERS - 1;
 
   function flushed;
     input [ROB_W-1:0] rob;
@@ -267,35 +268,30 @@ module lw_fill_buffer #(
   reg [    TGT_W-1:0] ans_tgt;
   reg [    TGT_W-1:0] cand;
   reg [ FB_IDX_W-1:0] ans_last;
-  reg [ FB_IDX_W-1:0] ans_before;  // buffer ahead of ans_fb in the rotation
   reg [   FB_IDX_W:0] buf_sum;
   reg [ FB_IDX_W-1:0] buf_idx;
-  reg [ FB_IDX_W-1:0] buf_before;
   integer             turn;
   always @* begin
-    ans_any    = 1'b0;
-    ans_fb     = {FB_IDX_W{1'b0}};
-    ans_before = {FB_IDX_W{1'b0}};
-    ans_slot   = {TGT_IDX_W{1'b0}};
+    ans_any  = 1'b0;
+    ans_fb   = {FB_IDX_W{1'b0}};
+    ans_slot = {TGT_IDX_W{1'b0}};
     for (turn = FILL_BUFFERS - 1; turn >= 0; turn = turn - 1) begin
-      buf_sum = {1'b0, ans_last} + turn[FB_IDX_W:0];
-      if (buf_sum >= FILL_BUFFERS[FB_IDX_W:0]) buf_sum = buf_sum - FILL_BUFFERS[FB_IDX_W:0];
-      buf_before = buf_sum[FB_IDX_W-1:0];
       buf_sum = {1'b0, ans_last} + turn[FB_IDX_W:0] + 1'b1;
       if (buf_sum >= FILL_BUFFERS[FB_IDX_W:0]) buf_sum = buf_sum - FILL_BUFFERS[FB_IDX_W:0];
       buf_idx = buf_sum[FB_IDX_W-1:0];
       for (k = TARGETS - 1; k >= 0; k = k - 1) begin
         cand = tdata[buf_idx*TARGETS+k];
         if (valid[buf_idx] && !nodata[buf_idx] && tlive[buf_idx][k] && beats_in(cand, present[buf_idx])) begin
-          ans_any    = 1'b1;
-          ans_fb     = buf_idx;
-          ans_before = buf_before;
-          ans_slot   = k[TGT_IDX_W-1:0];
+          ans_any  = 1'b1;
+          ans_fb   = buf_idx;
+          ans_slot = k[TGT_IDX_W-1:0];
         end
       end
     end
     ans_tgt = tdata[ans_fb*TARGETS+ans_slot];
   end
+
+  wire [FB_IDX_W-1:0] ans_before = (ans_fb == {FB_IDX_W{1'b0}}) ? LAST_FB[FB_IDX_W-1:0] : ans_fb - 1'b1;
 
   // A flush of the chosen target only drops the answer. The choice ignores the flush, which
   // arrives late from the core, and the flush clears the target like an answer would.
