@@ -10,6 +10,8 @@ import subprocess
 import sys
 import time
 
+from run_tests import read_list
+
 TABLE = pathlib.Path("dv/mutants/table.tsv")
 RESOLVED = pathlib.Path("dv/mutants/resolved.tsv")
 MAX_WAIVED = 2
@@ -572,15 +574,6 @@ def run(options):
     print(f"{killed} killed, {equivalent} proved equivalent, {listed} waived or listed as weaknesses, "
           f"{open_rows} open, {100 * share:.1f}% of the rows not proved equivalent killed")
     return 0 if open_rows == 0 and share >= KILL_SHARE else 1
-
-
-def read_list(path):
-    entries = {}
-    for line in path.read_text().splitlines():
-        fields = line.split(None, 1)
-        if fields and not fields[0].startswith("#"):
-            entries[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
-    return entries
 
 
 def main():
