@@ -9,7 +9,8 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # largest insertion delay of clk at WC and the minimum the smallest at BC, both from the
 # clock latency report of the last routed full-size layout ("Timing constraints", section
 # Port clock). Source latency is used because the flow drops a virtual clock's network
-# latency once it propagates the clocks.
+# latency once it propagates the clocks. Both corners take this one range, because the
+# layout flow times its corners under a single mode.
 set tree_latency_max 430.3
 set tree_latency_min 220.5
 create_clock -name port_clk -period 2500
