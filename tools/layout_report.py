@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Summarize make layout: timing by corner, the router's DRC and open nets, area and cells."""
+"""Summarize make layout: timing and clock insertion delay by corner, the router's DRC and open nets,
+area and cells."""
 
 import re
 import sys
@@ -68,6 +69,105 @@ def setup_paths(reports, stage):
     if not paths:
         raise ReportError(f"{path}: no paths")
     return paths
+
+
+# CLOCK INSERTION DELAY
+# The hooks write one block per corner: "CORNER WC", then the clock latency report of clk,
+# whose "rise -> rise" part lists the earliest and the latest network latency at a
+# register clock pin under the columns min and max.
+def clock_latency(reports, stage):
+    path = reports / f"{stage}_clock_latency.rpt"
+    lines = read(path)
+    blocks = {}
+    corner = None
+    for line in lines:
+        match = re.fullmatch(r"CORNER (\S+)", line.strip())
+        if match:
+            corner = match.group(1)
+            if corner in blocks:
+                raise ReportError(f"{path}: corner {corner} is reported twice")
+            blocks[corner] = []
+        elif corner is not None:
+            blocks[corner].append(line)
+    figures = {}
+    for corner in CORNERS:
+        if corner not in blocks:
+            raise ReportError(f"{path}: no clock latency at {corner}")
+        figures[corner] = rising_latency(path, corner, blocks[corner])
+    return figures
+
+
+def rising_latency(path, corner, lines):
+    where = f"{path}, {corner}"
+    texts = [line.rstrip() for line in lines]
+    if "Clock clk" not in [text.strip() for text in texts]:
+        raise ReportError(f"{where}: no report of clock clk")
+    start = texts.index(next(text for text in texts if text.strip() == "Clock clk"))
+    try:
+        edge = start + [text.strip() for text in texts[start:]].index("rise -> rise")
+    except ValueError:
+        raise ReportError(f"{where}: no rise -> rise part") from None
+    header = texts[edge + 1] if edge + 1 < len(texts) else ""
+    if header.split() != ["min", "max"]:
+        raise ReportError(f"{where}: no min and max columns after rise -> rise")
+    min_end = header.index("min") + 3
+    max_end = header.index("max") + 3
+    network = {}
+    latency = skew = None
+    for text in texts[edge + 2:]:
+        if not text.strip():
+            break
+        if set(text.strip()) == {"-"}:
+            continue
+        match = re.fullmatch(r"( *)(-?[0-9.]+) +network latency (\S+)", text)
+        if match:
+            column = len(match.group(1)) + len(match.group(2))
+            side = {min_end: "min", max_end: "max"}.get(column)
+            if side is None or side in network:
+                raise ReportError(f"{where}: cannot place '{text.strip()}' under min or max")
+            network[side] = (float(match.group(2)), match.group(3))
+            continue
+        match = re.fullmatch(r" *(-?[0-9.]+) +(-?[0-9.]+) (source latency|latency)", text)
+        if match:
+            if match.group(3) == "latency":
+                latency = float(match.group(1)), float(match.group(2))
+            continue
+        match = re.fullmatch(r" *(-?[0-9.]+) skew", text)
+        if match:
+            skew = float(match.group(1))
+            continue
+        raise ReportError(f"{where}: cannot parse '{text.strip()}'")
+    if set(network) != {"min", "max"} or latency is None or skew is None:
+        raise ReportError(f"{where}: the rise -> rise part lacks a network latency, the latency or the skew")
+    if network["min"][0] > network["max"][0]:
+        raise ReportError(f"{where}: the earliest network latency is later than the latest")
+    return network["min"], network["max"], latency, skew
+
+
+# The layout's own copy of the constraints gives the source latency of port_clk, which
+# stands for the largest insertion delay at WC and the smallest at BC.
+def port_clock(results):
+    path = results / "1_2_yosys.sdc"
+    values = {}
+    latency = {}
+    for line in read(path):
+        text = line.split("#", 1)[0].strip()
+        match = re.fullmatch(r"set (\w+) (-?[0-9.]+)", text)
+        if match:
+            values[match.group(1)] = float(match.group(2))
+            continue
+        match = re.fullmatch(r"set_clock_latency -source -(max|min) (\$\w+|-?[0-9.]+) \[get_clocks port_clk\]", text)
+        if match:
+            word = match.group(2)
+            if word.startswith("$"):
+                if word[1:] not in values:
+                    raise ReportError(f"{path}: {word} is not set before it is used")
+                latency[match.group(1)] = values[word[1:]]
+            else:
+                latency[match.group(1)] = float(word)
+    if set(latency) != {"max", "min"}:
+        raise ReportError(f"{path}: no maximum and minimum source latency of port_clk")
+    return latency
 
 
 # ROUTER
@@ -156,6 +256,8 @@ def main():
     try:
         timing = corner_timing(reports, "6_finish")
         paths = setup_paths(reports, "6_finish")
+        insertion = clock_latency(reports, "6_finish")
+        port_latency = port_clock(results)
         violations, listed = routing(logs, reports)
         census_nets = nets(reports)
         design_area, utilization = area(logs)
@@ -176,6 +278,17 @@ def main():
             print(f"  {corner:<8}{check:<10}{wns:>10.2f}{tns:>14.2f}{failing:>9}")
             if wns < 0:
                 missed.append(f"{check} at {corner} ({wns:.2f} ps)")
+
+    print()
+    print("Insertion delay of clk after detailed route (ps, rising edge at register clock pins)")
+    print(f"  {'corner':<8}{'earliest':>10}{'latest':>10}{'skew':>8}  latest pin")
+    for corner in CORNERS:
+        (early, _), (late, pin), _, skew = insertion[corner]
+        print(f"  {corner:<8}{early:>10.1f}{late:>10.1f}{skew:>8.1f}  {pin}")
+    latest_wc = insertion["WC"][1][0]
+    earliest_bc = insertion["BC"][0][0]
+    print(f"  port_clk source latency in the constraints: max {port_latency['max']:.1f}, min {port_latency['min']:.1f};"
+          f" this layout gives max {latest_wc:.1f} (WC latest), min {earliest_bc:.1f} (BC earliest)")
 
     print()
     print(f"Router: {violations} DRC violations left ({listed} listed in 5_route_drc.rpt)")

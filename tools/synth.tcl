@@ -1,7 +1,8 @@
 # gatesyn script for make synth.
 # Words: output folder, constraints, source list, threads, then the Liberty files with
 # the macro's last. SYNTH_PARAMS in the environment sets top-level parameters
-# (NAME=VALUE, parted by spaces) for a reduced build.
+# (NAME=VALUE, parted by spaces) for a reduced build, and SYNTH_UNITS names the modules
+# of the top's instances, which are kept.
 
 lassign $argv out_dir sdc_file list_file threads
 set libs [lrange $argv 4 end]
@@ -45,16 +46,23 @@ if {[info exists ::env(SYNTH_PARAMS)]} {
 }
 read_rtl {*}$read_args {*}$sources
 
-# Units stay modules so that cells can be counted by unit. Logic is still optimised
-# across their borders.
-set_keep_hierarchy -all -across
+# UNITS
+# Each unit is built in place with the ports of its text and nothing crossing its border,
+# so that the equivalence check can prove the units one at a time against the RTL.
+if {![info exists ::env(SYNTH_UNITS)] || [llength $::env(SYNTH_UNITS)] == 0} {
+  puts stderr "error: SYNTH_UNITS names no unit"
+  exit 3
+}
+set_keep_hierarchy -in_place {*}$::env(SYNTH_UNITS)
 set_design_rules -same_polarity
 
+# The stages only guide the equivalence checker and leave the netlist as it is.
 read_sdc $sdc_file
-synthesize
+synthesize -stages [file normalize $out_dir/stages]
 
 # REPORTS
 report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_checks -path_count 3000 > $out_dir/synth_paths.rpt
 write_netlist -flat -paths $out_dir/lw_top.v
+write_netlist $out_dir/lw_top.hier.v

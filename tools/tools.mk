@@ -42,6 +42,8 @@ sim:
 # SYNTHESIS AND TIMING
 # make synth runs outside CI. gatesyn builds the full-size design at the slow corner,
 # laypnr times the netlist at both corners, and tools/synth_report.py prints the summary.
+# The same run writes the flat netlist for layout, the hierarchical netlist and the stages
+# that make eqcheck reads.
 # laypnr's record ends in fail (exit 1) on negative slack, which the summary reports, so
 # only an exit of 2 or more (no verdict) stops the target.
 LAYPNR        ?= laypnr
@@ -59,12 +61,16 @@ asap7_libs = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_$(1)_nldm_211120.lib.gz \
 SYNTH_LIBS_WC := $(call asap7_libs,SS)
 SYNTH_LIBS_BC := $(call asap7_libs,FF)
 
+# The modules of the top's instances, which synthesis keeps and eqcheck proves one by one.
+SYNTH_UNITS    = $(shell python3 tools/eq_units.py units --list $(RTL_F) --top $(TOP) --modules)
+
 .PHONY: synth
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	rm -f $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/*.json $(SYNTH_DIR)/lw_top.v $(SYNTH_DIR)/summary.txt
-	SYNTH_PARAMS="$(SYNTH_PARAMS)" $(GATESYN) --run-record $(SYNTH_DIR)/record.json tools/synth.tcl $(SYNTH_DIR) $(SYNTH_SDC) $(RTL_F) \
+	rm -rf $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/*.json $(SYNTH_DIR)/lw_top*.v $(SYNTH_DIR)/summary.txt $(SYNTH_DIR)/stages
+	@test -n "$(SYNTH_UNITS)" || { echo "error: no unit instances found in the top" >&2; exit 1; }
+	SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_UNITS="$(SYNTH_UNITS)" $(GATESYN) --run-record $(SYNTH_DIR)/record.json tools/synth.tcl $(SYNTH_DIR) $(SYNTH_SDC) $(RTL_F) \
 	  $(SYNTH_THREADS) $(SYNTH_LIBS_WC) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@grep -q '"exit_code": *0' $(SYNTH_DIR)/record.json || { echo "error: synthesis record does not say pass" >&2; exit 1; }
 	for corner in WC BC; do \
@@ -151,56 +157,81 @@ $(GLS_RUNS): gls-%: gls-files
 	echo "gls $* $$(cat $(GLS_DIR)/$*.verdict)"
 
 # EQUIVALENCE
-# make eqcheck runs outside CI and proves the laid-out netlist equal to the RTL, with the
-# SRAM macros compared at their pins as black boxes. gatesyn builds the design again with
-# -stages, whose inner stages guide the search. The script is tools/synth.tcl with only
-# that option added, so the netlist is the one that make synth writes. eqcheck refuses
-# inputs in its own folder, so they go one folder below it. The macro is given by its
-# Liberty file alone, because the stages name it and a box file beside the Liberty cell is
-# refused. The reference holds x (see ref.findings), which the job lets take any value
-# (golden_x: dont_care). Both designs start from rst_n held low for EQ_RESET_CYCLES
-# clocks, as synthesis assumes. Without a reset the run on the reduced layout found no
-# relation between the registers and ended without a verdict.
-EQCHECK     ?= eqcheck
-EQ_DIR      ?= $(BUILD)/eqcheck
-EQ_NETLIST  ?= $(LAYOUT_RESULTS)/6_final.v
-EQ_THREADS  ?= 2
-EQ_WALL     ?= 3600
+# make eqcheck runs outside CI and proves the routed netlist equal to the RTL in two steps.
+# First each unit of the hierarchical netlist of make synth is proved against the RTL in a
+# job of its own, beside the top's logic, with the other units as black boxes at their
+# pins. The top job proves the top's logic alone in the same way. The reset synchronizer
+# stays in every job, because a boxed synchronizer would leave the other units without a
+# reset. Then the routed netlist is proved against the whole hierarchical netlist,
+# register by register. That netlist is the one whose flat copy was laid out, which the
+# target checks first.
+# A unit job holds rst_n low for EQ_RESET_CYCLES clocks, as synthesis assumes, and lets an
+# x of the reference take any value (golden_x: dont_care, see ref.findings). The macro
+# comes from its Liberty file alone, because a box of the same name beside it is refused.
+# eqcheck refuses inputs in its own folder, so they lie in in/ below each job's folder.
+# Every job runs even when an earlier one fails, and only exit 0 with a report is a pass.
+EQCHECK         ?= eqcheck
+EQ_DIR          ?= $(BUILD)/eqcheck
+EQ_NETLIST      ?= $(LAYOUT_RESULTS)/6_final.v
+EQ_LAID_OUT     ?= $(LAYOUT_RESULTS)/1_2_yosys.v
+EQ_HIER          = $(SYNTH_DIR)/lw_top.hier.v
+EQ_STAGES        = $(SYNTH_DIR)/stages
+EQ_THREADS      ?= 2
+EQ_WALL         ?= 3600
 EQ_RESET_CYCLES ?= 4
-EQ_LIBS      = $(SYNTH_LIBS_WC)
+EQ_LIBS          = $(SYNTH_LIBS_WC)
+EQ_ALWAYS_IN    := lw_rst_sync
+EQ_BOX_PINS     := clk rst_n
+EQ_UNITS_ARGS    = --list $(RTL_F) --top $(TOP) --always-in $(EQ_ALWAYS_IN)
+EQ_JOBS          = $(shell python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --jobs) routed
 
-.PHONY: eqcheck
+.PHONY: eqcheck eqcheck-inputs
 
-eqcheck:
-	@test -s $(EQ_NETLIST) || { echo "error: no netlist at $(EQ_NETLIST)" >&2; exit 1; }
-	rm -rf $(EQ_DIR)/in $(EQ_DIR)/eqcheck.work.* $(EQ_DIR)/eqcheck.log $(EQ_DIR)/report.json
-	@mkdir -p $(EQ_DIR)/in $(EQ_DIR)/synth
-	sed 's|^synthesize$$|synthesize -stages [file normalize $$out_dir/../in/stages]|' tools/synth.tcl > $(EQ_DIR)/synth_stages.tcl
-	@grep -q '^synthesize -stages' $(EQ_DIR)/synth_stages.tcl || { echo "error: no synthesize line in tools/synth.tcl" >&2; exit 1; }
-	SYNTH_PARAMS="$(SYNTH_PARAMS)" $(GATESYN) --run-record $(EQ_DIR)/synth/record.json $(EQ_DIR)/synth_stages.tcl $(EQ_DIR)/synth \
-	  $(SYNTH_SDC) $(RTL_F) $(SYNTH_THREADS) $(SYNTH_LIBS_WC) > $(EQ_DIR)/synth/synth.log 2>&1
-	@grep -q '"exit_code": *0' $(EQ_DIR)/synth/record.json || { echo "error: synthesis with stages did not pass" >&2; exit 1; }
-	$(GATESYN) ref --top $(TOP) --blackbox $(SRAM_MACRO) $(addprefix -G,$(SYNTH_PARAMS)) -o $(EQ_DIR)/in/ref.v \
-	  --findings $(EQ_DIR)/ref.findings -f $(RTL_F) $(SRAM_MACRO_V) > $(EQ_DIR)/ref.log 2>&1
-	@if grep -vE '^(box|file|memory|module|wire|x) ' $(EQ_DIR)/ref.findings; then echo "error: findings of a kind the job does not handle" >&2; exit 1; fi
-	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
-	@if cmp -s $(EQ_DIR)/synth/lw_top.v $(LAYOUT_NETLIST); then echo "stages are of the netlist that was laid out"; \
-	  else echo "note: the stages are of a netlist other than $(LAYOUT_NETLIST); they still only guide the search"; fi
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v']"; \
-	  echo "  - ['in/net.v']"; \
-	  echo "verilog_design1_top: $(TOP)"; \
-	  echo "verilog_design2_top: $(TOP)"; \
-	  echo "liberty_files: [$$(printf "'%s', " $(EQ_LIBS) | sed 's/, $$//')]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: dont_care"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk']"; \
-	  echo "reset: {rst_n: 0}"; \
-	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "threads: $(EQ_THREADS)"; \
-	  echo "budget_wall_s: $(EQ_WALL)"; \
-	  echo "report_json: report.json"; \
-	  echo "log_file: eqcheck.log"; } > $(EQ_DIR)/job.yaml
-	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml 2>&1 | tee run.log
+eqcheck: eqcheck-inputs
+	@for job in $(EQ_JOBS); do $(MAKE) --no-print-directory eqcheck-job-$$job || exit 1; done
+	python3 tools/eq_units.py table $(EQ_UNITS_ARGS) --folder $(EQ_DIR) | tee $(EQ_DIR)/results.txt
+
+eqcheck-inputs:
+	@test -n "$(filter-out routed,$(EQ_JOBS))" || { echo "error: no unit jobs" >&2; exit 1; }
+	@test -s $(EQ_NETLIST) || { echo "error: no routed netlist at $(EQ_NETLIST)" >&2; exit 1; }
+	@test -s $(EQ_HIER) || { echo "error: no hierarchical netlist at $(EQ_HIER), run make synth" >&2; exit 1; }
+	@test -d $(EQ_STAGES) || { echo "error: no stages at $(EQ_STAGES), run make synth" >&2; exit 1; }
+	@cmp -s $(SYNTH_DIR)/lw_top.v $(EQ_LAID_OUT) || { echo "error: $(EQ_LAID_OUT) is not the netlist of $(SYNTH_DIR)" >&2; exit 1; }
+	python3 tools/eq_units.py census $(EQ_UNITS_ARGS) --hier $(EQ_HIER) --flat $(SYNTH_DIR)/lw_top.v
+	rm -rf $(addprefix $(EQ_DIR)/,$(EQ_JOBS)) $(EQ_DIR)/results.txt
+	for job in $(filter-out routed,$(EQ_JOBS)); do \
+	  folder=$(EQ_DIR)/$$job; mkdir -p $$folder/in $$folder/ref; \
+	  boxed=$$(python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --boxed $$job); \
+	  $(GATESYN) ref --top $(TOP) --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) \
+	    $(addprefix -G,$(SYNTH_PARAMS)) -o $$folder/ref/ref.v --findings $$folder/ref.findings \
+	    -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 || { echo "error: gatesyn ref failed for $$job" >&2; exit 1; }; \
+	  if grep -vE '^(box|file|memory|module|wire|x) ' $$folder/ref.findings; then \
+	    echo "error: findings of a kind the job does not handle in $$job" >&2; exit 1; fi; \
+	  mv $$folder/ref/ref.v $$folder/in/ref.v; \
+	  python3 tools/eq_units.py inputs $(EQ_UNITS_ARGS) --job $$job --netlist $(EQ_HIER) \
+	    --ref $$folder/in/ref.v --boxes $$folder/ref/ref.v.boxes --liberty-cells $(SRAM_MACRO) \
+	    --box-pins $(EQ_BOX_PINS) --output $$folder/in/net.v --boxes-output $$folder/in/units.boxes \
+	    > $$folder/inputs.json; \
+	  cp -al $(EQ_STAGES) $$folder/in/stages; \
+	  python3 tools/eq_units.py job --output $$folder/job.yaml --top $(TOP) \
+	    --design in/ref.v,in/units.boxes --design in/net.v,in/units.boxes --liberty $(EQ_LIBS) \
+	    --mode replace --key golden_x=dont_care --key coarse_cells=true --clock clk \
+	    --reset rst_n=0 --reset-cycles $(EQ_RESET_CYCLES) --controls $$folder/inputs.json \
+	    --hints in/stages --threads $(EQ_THREADS) --wall $(EQ_WALL); \
+	done
+	@mkdir -p $(EQ_DIR)/routed/in
+	cp $(EQ_HIER) $(EQ_DIR)/routed/in/synth.v
+	cp $(EQ_NETLIST) $(EQ_DIR)/routed/in/routed.v
+	python3 tools/eq_units.py job --output $(EQ_DIR)/routed/job.yaml --top $(TOP) \
+	  --design in/synth.v --design in/routed.v --liberty $(EQ_LIBS) --mode strict --clock clk \
+	  --threads $(EQ_THREADS) --wall $(EQ_WALL)
+
+# One job: make eqcheck-job-<job> after make eqcheck-inputs. The job writes its exit code
+# and seconds and never stops the others. A run past its own budget by 600 s is ended.
+eqcheck-job-%:
+	@test -s $(EQ_DIR)/$*/job.yaml || { echo "error: no job file for $*, run make eqcheck-inputs" >&2; exit 1; }
+	@rm -rf $(EQ_DIR)/$*/result.tsv $(EQ_DIR)/$*/report.json $(EQ_DIR)/$*/eqcheck.log $(EQ_DIR)/$*/eqcheck.work.*
+	@start=$$(date +%s); status=0; \
+	(cd $(EQ_DIR)/$* && timeout $$(( $(EQ_WALL) + 600 )) $(EQCHECK) --config job.yaml > run.log 2>&1) || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); printf '%s\t%s\n' $$status $$seconds > $(EQ_DIR)/$*/result.tsv; \
+	echo "eqcheck $* exit $$status after $$seconds s"; tail -n 2 $(EQ_DIR)/$*/run.log

@@ -1,0 +1,464 @@
+#!/usr/bin/env python3
+"""Unit-by-unit equivalence for make eqcheck: units, inputs, job files and the results table."""
+
+import argparse
+import json
+import re
+import sys
+from collections import Counter
+from pathlib import Path
+
+TOP_JOB = "top"
+WHOLE_JOB = "routed"
+
+
+class UnitError(Exception):
+    pass
+
+
+def read_text(path):
+    path = Path(path)
+    if not path.is_file():
+        raise UnitError(f"missing file {path}")
+    text = path.read_text(errors="replace")
+    if not text.strip():
+        raise UnitError(f"empty file {path}")
+    return text
+
+
+def strip_comments(text):
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    return re.sub(r"//[^\n]*", " ", text)
+
+
+# UNITS OF THE TOP
+def source_files(list_file):
+    files = []
+    for line in read_text(list_file).splitlines():
+        line = re.sub(r"//.*$", "", line).strip()
+        if line and not line.startswith("+"):
+            files.append(Path(line))
+    if not files:
+        raise UnitError(f"{list_file}: no sources")
+    return files
+
+
+def rtl_units(list_file, top):
+    defined = {}
+    for path in source_files(list_file):
+        for name in re.findall(r"^\s*module\s+([A-Za-z_]\w*)", strip_comments(read_text(path)), re.M):
+            defined[name] = path
+    if top not in defined:
+        raise UnitError(f"no module {top} in {list_file}")
+    body = strip_comments(read_text(defined[top]))
+    body = body[re.search(rf"\bmodule\s+{top}\b", body).start():]
+    units = []
+    pattern = re.compile(r"(?<![\w$.])([A-Za-z_]\w*)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*([A-Za-z_]\w*)\s*\(")
+    for match in pattern.finditer(body):
+        module, instance = match.groups()
+        if module in defined and module != top:
+            units.append((module, instance))
+    if not units:
+        raise UnitError(f"{defined[top]}: no unit instances found")
+    instances = [instance for _, instance in units]
+    if len(set(instances)) != len(instances):
+        raise UnitError(f"{defined[top]}: an instance name is read twice")
+    return units
+
+
+def unit_modules(units):
+    modules = []
+    for module, _ in units:
+        if module not in modules:
+            modules.append(module)
+    return modules
+
+
+# Every unit module but those that stay in every job is proved in a job of its own. The
+# top's own logic and the units that stay in every job are proved in the top job, where
+# every other unit is a black box.
+def plan_jobs(units, always_in):
+    modules = unit_modules(units)
+    for module in always_in:
+        if module not in modules:
+            raise UnitError(f"{module} is not a unit of the top")
+    jobs = [(TOP_JOB, list(always_in))]
+    jobs += [(module, [module]) for module in modules if module not in always_in]
+    return jobs
+
+
+# NETLIST MODULES
+MODULE_START = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)")
+INSTANCE = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)(\s+)(\\\S+|[A-Za-z_][\w$]*)(\s*\()")
+KEYWORDS = {"module", "endmodule", "input", "output", "inout", "wire", "reg", "assign", "supply0", "supply1"}
+
+
+# An attribute line such as (* blackbox *) belongs to the module that follows it.
+def split_modules(path):
+    header = []
+    attributes = []
+    modules = {}
+    order = []
+    current = None
+    for line in read_text(path).splitlines(keepends=True):
+        if current is None:
+            match = MODULE_START.match(line)
+            if match:
+                current = match.group(1)
+                if current in modules:
+                    raise UnitError(f"{path}: module {current} is written twice")
+                modules[current] = attributes + [line]
+                attributes = []
+                order.append(current)
+            elif line.strip().startswith("(*"):
+                attributes.append(line)
+            elif line.strip():
+                if attributes:
+                    raise UnitError(f"{path}: an attribute stands before '{line.strip()}'")
+                header.append(line)
+            continue
+        modules[current].append(line)
+        if re.match(r"^\s*endmodule\b", line):
+            current = None
+    if current is not None:
+        raise UnitError(f"{path}: module {current} has no endmodule")
+    if attributes:
+        raise UnitError(f"{path}: an attribute stands after the last module")
+    if not modules:
+        raise UnitError(f"{path}: no modules")
+    return header, modules, order
+
+
+def instances(lines, names):
+    found = []
+    for number, line in enumerate(lines):
+        match = INSTANCE.match(line)
+        if match and match.group(2) not in KEYWORDS and match.group(2) in names:
+            found.append((number, match.group(2), match.group(4).lstrip("\\")))
+    return found
+
+
+def reachable(module, modules):
+    seen = []
+    stack = [module]
+    while stack:
+        name = stack.pop()
+        if name in seen:
+            continue
+        seen.append(name)
+        stack += [child for _, child, _ in instances(modules[name], modules)]
+    return seen
+
+
+def top_units(modules, top, units):
+    if top not in modules:
+        raise UnitError(f"the netlist has no module {top}")
+    placed = {instance: module for _, module, instance in instances(modules[top], modules)}
+    expected = {instance for _, instance in units}
+    missing = sorted(expected - set(placed))
+    if missing:
+        raise UnitError(f"the netlist's top lacks the units {', '.join(missing)}")
+    extra = sorted(set(placed) - expected)
+    if extra:
+        raise UnitError(f"the netlist's top holds modules that are no units: {', '.join(extra)}")
+    return placed
+
+
+def ports(lines):
+    found = set()
+    for line in lines:
+        match = re.match(r"^\s*(input|output|inout)\s+(\[[^]]*\]\s*)?(\\\S+|[A-Za-z_][\w$]*)\s*;", line)
+        if match:
+            found.add((match.group(1), (match.group(2) or "").replace(" ", ""), match.group(3)))
+    return found
+
+
+def ref_boxes(path, top):
+    header, modules, _ = split_modules(path)
+    if top not in modules:
+        raise UnitError(f"{path}: no module {top}")
+    boxes = {}
+    for line in modules[top]:
+        match = INSTANCE.match(line)
+        if match and match.group(2) not in KEYWORDS and not match.group(2).startswith("\\$"):
+            boxes[match.group(4).lstrip("\\")] = match.group(2)
+    return boxes
+
+
+# INPUTS OF ONE JOB
+def command_inputs(args):
+    units = rtl_units(args.list, args.top)
+    jobs = dict(plan_jobs(units, args.always_in))
+    if args.job not in jobs:
+        raise UnitError(f"no job {args.job}")
+    proved = set(jobs[args.job]) | set(args.always_in)
+    boxed = {instance: module for module, instance in units if module not in proved}
+
+    header, modules, order = split_modules(args.netlist)
+    placed = top_units(modules, args.top, units)
+    box_names = ref_boxes(args.ref, args.top)
+
+    # The boxed units keep their instances and pins, under the reference's box names.
+    top_lines = list(modules[args.top])
+    renamed = set()
+    for number, module, instance in instances(top_lines, modules):
+        if instance in boxed:
+            renamed.add(instance)
+            if instance not in box_names:
+                raise UnitError(f"{args.ref}: no box for {instance}")
+            match = INSTANCE.match(top_lines[number])
+            top_lines[number] = (match.group(1) + box_names[instance] + match.group(3) + match.group(4)
+                                 + match.group(5) + top_lines[number][match.end():])
+
+    if renamed != set(boxed):
+        raise UnitError(f"the netlist's top lacks the boxed units {', '.join(sorted(set(boxed) - renamed))}")
+
+    kept = []
+    for instance, module in placed.items():
+        if instance not in boxed:
+            for name in reachable(module, modules):
+                if name not in kept:
+                    kept.append(name)
+    with open(args.output, "w") as out:
+        out.writelines(header)
+        out.writelines(top_lines)
+        for name in order:
+            if name in kept:
+                out.writelines(modules[name])
+
+    # The macro comes from its Liberty file, which a box of the same name would shadow.
+    box_header, box_modules, box_order = split_modules(args.boxes)
+    written = 0
+    with open(args.boxes_output, "w") as out:
+        out.writelines(box_header)
+        for name in box_order:
+            if name.lstrip("\\") in args.liberty_cells:
+                continue
+            out.writelines(box_modules[name])
+            written += 1
+    wanted = {box_names[instance] for instance in boxed}
+    for instance in boxed:
+        netlist_ports = ports(modules[placed[instance]])
+        box_ports = ports(box_modules.get(box_names[instance], []))
+        if not netlist_ports or netlist_ports != box_ports:
+            differ = sorted(netlist_ports ^ box_ports)[:4]
+            raise UnitError(f"{instance}: the ports of {placed[instance]} differ from those of box"
+                            f" {box_names[instance]}, for example {differ}")
+    if written != len(wanted) or not wanted <= set(box_order):
+        raise UnitError(f"{args.boxes}: boxes {sorted(set(box_order))} do not fit the units boxed here"
+                        f" ({sorted(wanted)})")
+
+    # The clock and reset pins of a box are named as its controls, which no library marks.
+    # A unit without registers has neither.
+    controls = set()
+    for instance in boxed:
+        name = box_names[instance]
+        declared = "".join(box_modules[name])
+        for pin in args.box_pins:
+            if re.search(rf"^\s*input\s+(\[[^]]*\]\s*)?{re.escape(pin)}\s*;", declared, re.M):
+                controls.add(f"{name}/{pin}")
+    for pin in args.box_pins:
+        if boxed and not any(control.endswith(f"/{pin}") for control in controls):
+            raise UnitError(f"{args.boxes}: no box has an input {pin}")
+    print(json.dumps({"job": args.job, "proved": sorted(proved), "boxed": sorted(boxed),
+                      "controls": sorted(set(controls))}))
+    return 0
+
+
+# FLAT AND HIERARCHICAL NETLISTS OF ONE RUN
+def cell_count(lines, modules):
+    count = 0
+    for line in lines:
+        match = INSTANCE.match(line)
+        if match and match.group(2) not in KEYWORDS and match.group(2) not in modules:
+            count += 1
+    return count
+
+
+def command_census(args):
+    units = rtl_units(args.list, args.top)
+    _, modules, _ = split_modules(args.hier)
+    placed = top_units(modules, args.top, units)
+    expected = Counter()
+    expected[args.top] = cell_count(modules[args.top], modules)
+    for instance, module in placed.items():
+        expected[instance] = sum(cell_count(modules[name], modules) for name in reachable(module, modules))
+
+    found = Counter()
+    in_module = False
+    for line in read_text(args.flat).splitlines():
+        if MODULE_START.match(line):
+            if in_module:
+                raise UnitError(f"{args.flat}: more than one module, the netlist is not flat")
+            in_module = True
+            continue
+        match = INSTANCE.match(line)
+        if not match or match.group(2) in KEYWORDS:
+            continue
+        name = match.group(4).lstrip("\\")
+        unit = name.split(".", 1)[0] if "." in name else args.top
+        found[unit if unit in placed else args.top] += 1
+    if found != expected:
+        rows = [f"{unit} {expected[unit]} {found[unit]}" for unit in sorted(set(expected) | set(found))
+                if expected[unit] != found[unit]]
+        raise UnitError(f"cells by unit differ between {args.hier} and {args.flat} (unit, hierarchical,"
+                        f" flat): {'; '.join(rows)}")
+    print(f"{sum(found.values())} cells in {len(placed)} units and the top agree between the two netlists")
+    return 0
+
+
+# JOB FILE
+def yaml_list(items):
+    return "[" + ", ".join(f"'{item}'" for item in items) + "]"
+
+
+def command_job(args):
+    lines = ["input_paths:"]
+    for design in args.design:
+        lines.append(f"  - {yaml_list(design.split(','))}")
+    lines += [f"verilog_design1_top: {args.top}", f"verilog_design2_top: {args.top}",
+              f"liberty_files: {yaml_list(args.liberty)}", f"mode: {args.mode}"]
+    lines += [f"{key}: {value}" for key, value in (item.split("=", 1) for item in args.key)]
+    lines.append(f"clock: {yaml_list(args.clock)}")
+    if args.reset:
+        lines.append("reset: {" + ", ".join(f"{name}: {level}" for name, level in
+                                             (item.split("=", 1) for item in args.reset)) + "}")
+        lines.append(f"reset_cycles: {args.reset_cycles}")
+    if args.controls:
+        lines.append(f"box_controls: {yaml_list(json.loads(Path(args.controls).read_text())['controls'])}")
+    if args.hints:
+        lines.append(f"hints: {yaml_list(args.hints)}")
+    lines += [f"threads: {args.threads}", f"budget_wall_s: {args.wall}", "report_json: report.json",
+              "log_file: eqcheck.log"]
+    Path(args.output).write_text("\n".join(lines) + "\n")
+    return 0
+
+
+# RESULTS TABLE
+def command_table(args):
+    units = rtl_units(args.list, args.top)
+    jobs = plan_jobs(units, args.always_in)
+    rows = []
+    for job, modules in jobs:
+        parts = [args.top] if job == TOP_JOB else []
+        parts += [instance for module, instance in units if module in modules]
+        rows.append((job, ", ".join(parts)))
+    rows.append((WHOLE_JOB, "routed netlist against the synthesized netlist"))
+
+    failed = []
+    print(f"{'job':<14}{'result':<10}{'seconds':>9}  proves")
+    for job, proves in rows:
+        folder = Path(args.folder) / job
+        result, seconds = job_result(folder)
+        print(f"{job:<14}{result:<10}{seconds:>9}  {proves}")
+        if result != "pass":
+            failed.append(job)
+    if failed:
+        print(f"not proved: {' '.join(failed)}")
+        return 1
+    print(f"all {len(rows)} jobs passed")
+    return 0
+
+
+# Only eqcheck's exit code 0, with a report that parses, is a pass. 1 is a difference,
+# 2 no answer within the budget, and 3 to 5 a job that did not run.
+def job_result(folder):
+    record = folder / "result.tsv"
+    if not record.is_file():
+        return "missing", "-"
+    fields = record.read_text().split()
+    if len(fields) != 2 or not all(field.isdigit() for field in fields):
+        return "unparsed", "-"
+    status, seconds = int(fields[0]), fields[1]
+    if status != 0:
+        return {1: "differs", 2: "open"}.get(status, f"exit {status}"), seconds
+    try:
+        json.loads((folder / "report.json").read_text())
+    except (OSError, ValueError):
+        return "no report", seconds
+    return "pass", seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    def design_options(command):
+        command.add_argument("--list", required=True)
+        command.add_argument("--top", required=True)
+        command.add_argument("--always-in", nargs="*", default=[])
+
+    units = commands.add_parser("units", help="list the top's unit instances as module and instance")
+    design_options(units)
+    units.add_argument("--modules", action="store_true", help="the unit modules alone, on one line")
+    units.add_argument("--jobs", action="store_true", help="the job names, on one line")
+    units.add_argument("--boxed", metavar="JOB", help="the unit modules that this job boxes, on one line")
+    units.set_defaults(run=command_units)
+
+    inputs = commands.add_parser("inputs", help="write the netlist and boxes of one unit job")
+    design_options(inputs)
+    inputs.add_argument("--job", required=True)
+    inputs.add_argument("--netlist", required=True, help="the hierarchical netlist")
+    inputs.add_argument("--ref", required=True, help="the reference, for its box names")
+    inputs.add_argument("--boxes", required=True, help="the reference's box file")
+    inputs.add_argument("--liberty-cells", nargs="*", default=[])
+    inputs.add_argument("--box-pins", nargs="*", default=[])
+    inputs.add_argument("--output", required=True)
+    inputs.add_argument("--boxes-output", required=True)
+    inputs.set_defaults(run=command_inputs)
+
+    census = commands.add_parser("census", help="compare cells by unit in the flat and hierarchical netlists")
+    design_options(census)
+    census.add_argument("--hier", required=True)
+    census.add_argument("--flat", required=True)
+    census.set_defaults(run=command_census)
+
+    job = commands.add_parser("job", help="write a job file")
+    job.add_argument("--output", required=True)
+    job.add_argument("--design", action="append", required=True, help="files of one design, parted by commas")
+    job.add_argument("--top", required=True)
+    job.add_argument("--liberty", nargs="+", required=True)
+    job.add_argument("--mode", required=True)
+    job.add_argument("--key", action="append", default=[], help="another key as KEY=VALUE")
+    job.add_argument("--clock", nargs="+", required=True)
+    job.add_argument("--reset", nargs="*", default=[], help="NAME=LEVEL")
+    job.add_argument("--reset-cycles", type=int, default=0)
+    job.add_argument("--controls", help="the record of the inputs step, for the boxes' control pins")
+    job.add_argument("--hints", nargs="*", default=[])
+    job.add_argument("--threads", type=int, required=True)
+    job.add_argument("--wall", type=int, required=True)
+    job.set_defaults(run=command_job)
+
+    table = commands.add_parser("table", help="print the results of every job")
+    design_options(table)
+    table.add_argument("--folder", required=True)
+    table.set_defaults(run=command_table)
+
+    args = parser.parse_args()
+    try:
+        return args.run(args)
+    except UnitError as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 2
+
+
+def command_units(args):
+    units = rtl_units(args.list, args.top)
+    if args.boxed:
+        jobs = dict(plan_jobs(units, args.always_in))
+        if args.boxed not in jobs:
+            raise UnitError(f"no job {args.boxed}")
+        proved = set(jobs[args.boxed]) | set(args.always_in)
+        print(" ".join(module for module in unit_modules(units) if module not in proved))
+    elif args.jobs:
+        print(" ".join(job for job, _ in plan_jobs(units, args.always_in)))
+    elif args.modules:
+        print(" ".join(unit_modules(units)))
+    else:
+        for module, instance in units:
+            print(module, instance)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
