@@ -25,7 +25,7 @@ REQUIRED_TOOLS := verilator slang eqy python3 g++ make
 REQUIRED_VARS  := FLOW_HOME
 REQUIRED_FILES  = $(SRAM_MACRO_V)
 
-.PHONY: all lint test elab model mutants spike litmus regress check-tools clean
+.PHONY: all lint test elab model mutants spike litmus regress pnr check-tools clean
 LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(LINT_BUILDS))
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
@@ -130,6 +130,15 @@ $(BUILD)/model/%.run: dv/model/%.m FORCE
 mutants: COVERAGE = 0
 mutants:
 	FOUR_STATE_SIM=$(FOUR_STATE_SIM) python3 scripts/mutants.py run $(MUTANTS)
+
+# SIGN-OFF
+# Outside CI. Each step reads what the one before wrote, and the first that fails ends
+# the run.
+pnr:
+	$(MAKE) --no-print-directory synth
+	$(MAKE) --no-print-directory layout
+	$(MAKE) --no-print-directory eqcheck
+	$(MAKE) --no-print-directory gls
 
 check-tools:
 	@missing=0; for tool in $(sort $(REQUIRED_TOOLS)); do \
