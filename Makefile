@@ -19,7 +19,7 @@ LINT_PARAMS_formal  := $(FORMAL_PARAMS)
 # The macro has no body in the shipped list. Lint reads its simulation model as a library.
 MACRO_MODELS := dv/models/fakeram_256x64.v
 
-REQUIRED_TOOLS := verilator slang eqy python3 g++ make
+REQUIRED_TOOLS := verilator slang yosys yosys-abc python3 g++ make
 
 # Paths outside the repository that the build reads
 REQUIRED_VARS  := FLOW_HOME

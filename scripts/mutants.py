@@ -18,6 +18,7 @@ TABLE = pathlib.Path("dv/mutants/table.tsv")
 RESOLVED = pathlib.Path("dv/mutants/resolved.tsv")
 MAX_WAIVED = 2
 KILL_SHARE = 0.9
+PROOF_TIMEOUT = int(os.environ.get("PROOF_TIMEOUT", "1200"))
 WORK = pathlib.Path("build/mutants")
 TIMES = WORK / "times.tsv"
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that make mutants applies to a copy of the\n"
@@ -425,17 +426,51 @@ def read_resolved():
     return resolved
 
 
-def prove_equivalent(folder, scope, nomatch):
-    # The scope names the unit files read together, so a signal that only differs where
-    # nothing reads it is judged at the unit's ports. Each side is read and flattened in a
-    # Yosys run of its own, both at once, and a third run matches the nets of equal name and
-    # proves each pair with SAT over five cycles.
+def scope_sources(folder, scope):
+    # The scope's unit files inside the tree, and the macro models with the modules they
+    # define. Every prover reads the models as black boxes.
     units, top = scope.split(":")
     files = sorted(str(path.relative_to(folder)) for unit in units.split(",")
                    for path in (folder / "rtl" / unit).glob("*.v"))
-    models = " ".join(str(path.resolve()) for path in sorted(pathlib.Path("dv/models").glob("*.v")))
+    models = sorted(pathlib.Path("dv/models").resolve().glob("*.v"))
+    macros = sorted({name for path in models
+                     for name in re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M)})
+    return top, files, [str(path) for path in models], macros
+
+
+def yosys(proof, name, script):
+    # Returns the exit status, or "timeout".
+    (proof / f"{name}.ys").write_text(script)
+    command = f"cd {shlex.quote(str(proof))} && yosys -q -l {name}.log -s {name}.ys"
+    return runner.shell(command, proof / f"{name}.out", PROOF_TIMEOUT)
+
+
+def read_sides(folder, proof, scope, steps):
+    # Each side is read from its own tree, flattened under the scope's top and taken through
+    # the prover's steps in a Yosys run of its own, both at once.
+    top, files, models, _ = scope_sources(folder, scope)
+
+    def side(name, root):
+        paths = " ".join(str(root / file) for file in files)
+        return yosys(proof, name, f"read_verilog -I{root / 'rtl/include'} {paths}\n"
+                                  f"read_verilog -lib {' '.join(models)}\n"
+                                  f"prep -top {top}\nflatten\n{steps}write_rtlil {name}.il\n")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+        states = list(pool.map(side, ("gold", "gate"), (pathlib.Path.cwd(), folder.resolve())))
+    if "timeout" in states:
+        return "not proved equivalent (time-out reading the design)"
+    if any(states):
+        return "not proved equivalent (read failed)"
+    return None
+
+
+def prove_equivalent(folder, scope, nomatch):
+    # Yosys's equivalence commands pair the nets of equal name on both sides and prove each
+    # pair with SAT over five cycles.
     proof = (folder / "equiv").resolve()
     proof.mkdir(exist_ok=True)
+    top = scope.split(":")[1]
 
     # READ BOTH SIDES
     # Nets left unmatched are renamed to hidden names, so the logic that reads them is proved
@@ -443,59 +478,78 @@ def prove_equivalent(folder, scope, nomatch):
     # names, so every output of the unit is always compared.
     # The asynchronous reset becomes a synchronous free input, so a changed reset value is
     # judged too.
-    runs = []
-    for side, root in (("gold", pathlib.Path.cwd()), ("gate", folder.resolve())):
-        paths = " ".join(str(root / name) for name in files)
-        script = (f"read_verilog -I{root / 'rtl/include'} {paths}\nread_verilog -lib {models}\n"
-                  f"prep -top {top}\nflatten\nasync2sync\nopt_clean\n"
-                  + "".join(f"rename -hide w:{name} x:* %d\n" for name in nomatch)
-                  + f"write_rtlil {side}.il\n")
-        (proof / f"{side}.ys").write_text(script)
-        runs.append(subprocess.Popen(["yosys", "-q", "-l", f"{side}.log", "-s", f"{side}.ys"], cwd=proof,
-                                     stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT))
-    if any(run.wait() for run in runs):
-        return "not proved equivalent (read failed)"
+    failed = read_sides(folder, proof, scope, "async2sync\nopt_clean\n"
+                        + "".join(f"rename -hide w:{name} x:* %d\n" for name in nomatch))
+    if failed:
+        return failed
 
     # PROOF
     # equiv_struct merges cells of the same type whose inputs are paired and pairs their
     # outputs, so the unchanged logic is shared by both sides and its pairs hold at once.
     # equiv_simple proves most of the other pairs from their input cones. equiv_induct takes
     # the rest, each pair on the assumption that all pairs held in the cycles before.
-    (proof / "equiv.ys").write_text(
-        f"read_rtlil gold.il\ndesign -stash gold\nread_rtlil gate.il\ndesign -stash gate\n"
-        f"design -copy-from gold -as gold {top}\ndesign -copy-from gate -as gate {top}\n"
-        f"equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct\nequiv_simple -seq 5\n"
-        f"equiv_induct -seq 5\n"
-        f"equiv_status -assert\n")
-    result = subprocess.run(["yosys", "-q", "-l", "equiv.log", "-s", "equiv.ys"], cwd=proof,
-                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
-    return "equivalent" if result.returncode == 0 and proved(proof / "equiv.log") else "not proved equivalent"
+    state = yosys(proof, "equiv",
+                  f"read_rtlil gold.il\ndesign -stash gold\nread_rtlil gate.il\ndesign -stash gate\n"
+                  f"design -copy-from gold -as gold {top}\ndesign -copy-from gate -as gate {top}\n"
+                  f"equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct\nequiv_simple -seq 5\n"
+                  f"equiv_induct -seq 5\nequiv_status -assert\n")
+    if state == "timeout":
+        return "not proved equivalent (time-out)"
+    return "equivalent" if state == 0 and proved(proof / "equiv.log") else "not proved equivalent"
 
 
-def prove_with_eqy(folder, scope, nomatch):
-    # For a row whose resolved entry names eqy as its prover.
-    units, top = scope.split(":")
-    files = sorted(str(path.relative_to(folder)) for unit in units.split(",")
-                   for path in (folder / "rtl" / unit).glob("*.v"))
-    models = " ".join(str(path.resolve()) for path in sorted(pathlib.Path("dv/models").glob("*.v")))
-    proof = folder / "eqy"
+def prove_sequential(folder, scope, nomatch):
+    # Only the scope's ports are compared, so the row's unmatched nets play no part.
+    proof = (folder / "sec").resolve()
     proof.mkdir(exist_ok=True)
-    sections = []
-    for side, root in (("gold", pathlib.Path.cwd()), ("gate", folder.resolve())):
-        paths = " ".join(str(root / name) for name in files)
-        sections.append(f"[{side}]\nread_verilog -I{root / 'rtl/include'} {paths}\n"
-                        f"read_verilog -lib {models}\nprep -top {top}\nflatten\nopt_clean\n")
-    # Nets left unmatched join the partition that reads them, so a proof can see the logic
-    # that drives them instead of taking them as free inputs.
-    if nomatch:
-        sections.append(f"[match {top}]\n" + "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n"
-                                                      for name in nomatch))
-    sections.append("[strategy simple]\nuse sat\ndepth 5\n")
-    (proof / "equivalence.eqy").write_text("\n".join(sections))
-    with open(proof / "eqy.log", "w") as log:
-        result = subprocess.run(["eqy", "-j", str(len(os.sched_getaffinity(0))), "-f", "equivalence.eqy"], cwd=proof, stdout=log,
-                                stderr=subprocess.STDOUT)
-    return "equivalent" if result.returncode == 0 else "not proved equivalent"
+    top, _, _, macros = scope_sources(folder, scope)
+
+    # READ BOTH SIDES
+    # Each macro is cut out. Its outputs become inputs that the miter shares between the
+    # sides, and its inputs become outputs that it compares, so equal macro inputs stand for
+    # equal contents. The asynchronous reset becomes a synchronous input. Every register
+    # starts at zero, and x constants and undriven nets are tied to zero on both sides alike
+    # before the logic is mapped to gates.
+    failed = read_sides(folder, proof, scope,
+                        "".join(f"expose -evert t:{macro}\n" for macro in macros)
+                        + "async2sync\nmemory_map\nsetundef -zero -undriven -init\n"
+                          "opt -full\nwreduce\npeepopt\nopt_clean\nalumacc\nopt\ntechmap\nopt -fast\ndffunmap\n")
+    if failed:
+        return failed
+
+    # MITER
+    # The miter's one output is high in a cycle in which any output pair differs. Registers
+    # that both sides hold alike are merged by opt, which leaves the changed logic to ABC.
+    state = yosys(proof, "miter",
+                  f"read_rtlil gold.il\ndesign -stash gold\nread_rtlil gate.il\ndesign -stash gate\n"
+                  f"design -copy-from gold -as gold {top}\ndesign -copy-from gate -as gate {top}\n"
+                  f"miter -equiv -flatten gold gate miter\nhierarchy -top miter\ntechmap\nopt -fast\n"
+                  f"dffunmap\nsetundef -zero -init\naigmap\nwrite_aiger miter.aig\n")
+    if state == "timeout":
+        return "not proved equivalent (time-out building the miter)"
+    header = (proof / "miter.aig").read_bytes().split(b"\n", 1)[0].split() if state == 0 else []
+    if len(header) != 6 or header[0] != b"aig" or header[4] != b"1":
+        return "not proved equivalent (no miter)"
+
+    # PROOF
+    # dprove proves that the output is never high from the zero state, with the reset free
+    # in every cycle, so a changed reset value is judged. Only its line for a full proof is
+    # a pass. A counterexample, a bounded result or an undecided run is not.
+    command = (f"cd {shlex.quote(str(proof))} && "
+               f"yosys-abc -c 'read miter.aig; print_stats; dprove -v'")
+    state = runner.shell(command, proof / "abc.log", PROOF_TIMEOUT)
+    if state == "timeout":
+        return "not proved equivalent (time-out)"
+    lines = (proof / "abc.log").read_text(errors="replace").splitlines()
+    verdicts = [line for line in lines if line.startswith("Networks are ")]
+    if state == 0 and len(verdicts) == 1 and verdicts[0].startswith("Networks are equivalent."):
+        return "equivalent"
+    if any(line.lower().startswith("networks are not equivalent") for line in verdicts):
+        return "not equivalent"
+    return "not proved equivalent"
+
+
+PROVERS = {"equiv": prove_equivalent, "abc": prove_sequential}
 
 
 def proved(log):
@@ -524,15 +578,37 @@ def judge(row, state, log, resolved, top_level):
             return state, "checker"
         return state, "top-level" if row["test"].partition("@")[0] in top_level else "unit bench"
     if state == "survived" and entry and entry["how"] == "equivalent":
-        folder = WORK / row["id"] / "proof"
-        copy_tree(folder)
-        if not apply(row, folder):
-            return "gone", ""
-        prove = prove_with_eqy if entry["prover"] == "eqy" else prove_equivalent
-        return prove(folder, entry["scope"], entry["nomatch"]), ""
+        return prove_row(row, entry["scope"], entry["prover"], entry["nomatch"]), ""
     if state == "survived" and entry and entry["how"] in ("waived", "weakness"):
         return entry["how"], ""
     return state, ""
+
+
+def prove_row(row, scope, prover, nomatch):
+    folder = WORK / row["id"] / "proof"
+    copy_tree(folder)
+    if not apply(row, folder):
+        return "gone"
+    if prover not in PROVERS:
+        return f"not proved equivalent (no prover {prover})"
+    return PROVERS[prover](folder, scope, nomatch)
+
+
+def prove(options):
+    # One row's proof outside the run, at its resolved scope and prover or at others given.
+    row = next((row for row in read_table() if row["id"] == options.id), None)
+    if not row:
+        sys.exit(f"error: no row {options.id} in {TABLE}")
+    entry = read_resolved().get(row["id"], {})
+    scope = options.scope or entry.get("scope")
+    prover = options.prover or entry.get("prover") or "abc"
+    if not scope or ":" not in scope:
+        sys.exit(f"error: no scope for {row['id']}, give one as units:module")
+    nomatch = entry.get("nomatch", []) if scope == entry.get("scope") else []
+    start = time.monotonic()
+    verdict = prove_row(row, scope, prover, nomatch)
+    print(f"{row['id']}\t{verdict}\t{prover}\t{scope}\t{time.monotonic() - start:.0f} s")
+    return 0 if verdict == "equivalent" else 1
 
 
 def killer(log):
@@ -961,6 +1037,10 @@ def main():
     hunt_command = commands.add_parser("hunt", help="find the first of the tests that kills each row")
     hunt_command.add_argument("ids", nargs="+")
     hunt_command.add_argument("--tests", nargs="+", required=True)
+    prove_command = commands.add_parser("prove", help="prove one row on a copy, outside the run")
+    prove_command.add_argument("id")
+    prove_command.add_argument("--scope", help="unit folders:module, else the row's resolved scope")
+    prove_command.add_argument("--prover", choices=sorted(PROVERS), help="else the row's resolved prover")
     run_command = commands.add_parser("run")
     run_command.add_argument("--alone", action="store_true", help="build each row in a copy of its own")
     run_command.add_argument("ids", nargs="*")
@@ -972,6 +1052,8 @@ def main():
         return count(options)
     if options.command == "hunt":
         return hunt(options)
+    if options.command == "prove":
+        return prove(options)
     return run(options)
 
 
