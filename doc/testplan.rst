@@ -1141,9 +1141,11 @@ listed as weaknesses together. ``make mutants`` fails when a row is open (a surv
 listed, a build error, a time-out, or a test that fails on the unmutated tree) or when fewer
 than 90% of the rows not proved equivalent are killed.
 
-The proof reads the files of the row's unit folders from the product tree and from a copy that
-holds only that row, and flattens each side under the row's top module in Yosys. The two sides
-are read at once, in a run each, and a third run proves them:
+Both provers read the files of the row's unit folders from the product tree and from a copy
+that holds only that row, and flatten each side under the row's top module in Yosys. The two
+sides are read at once, in a run each. The macro models are read as black boxes. A row whose
+last column in ``dv/mutants/resolved.tsv`` is empty is proved with Yosys's equivalence
+commands in a third run:
 
 * Nets of the same name on both sides are paired (``equiv_make``).
 * Cells of the same type whose inputs are paired are merged and their outputs paired
@@ -1157,23 +1159,64 @@ Reset is made a synchronous input (``async2sync``) that is free in every cycle, 
 reset value is judged too. Nets that the row lists as unmatched are given hidden names on both
 sides, so the logic that reads them is proved together with their drivers. The unit's ports
 are never hidden, so every output is compared. A read error, an unproven pair or a missing
-status line gives "not proved equivalent", and the row stays open.
+status line gives "not proved equivalent", and the row stays open. The Yosys proof stops
+with an error at a memory that reaches ``equiv_induct`` (the tag memory in
+``lw_array_tags``), and that is counted as not proved.
 
-Rows ``m026``, ``m067`` and ``m082`` name eqy in their last column and are still proved with
-it (sat strategy, depth 5, one process for each partition). With ``equiv_struct``, the Yosys
-proof of ``m026`` still left 25,957 pairs to ``equiv_simple`` and that of ``m082`` 3,931, and
-neither had finished after several minutes. ``m079`` moved to Yosys once ``equiv_struct`` was
-added (187 s against eqy's 743 s). The Yosys proof stops with
-an error at a memory that reaches ``equiv_induct`` (the tag memory in ``lw_array_tags``), and
-that is counted as not proved.
+This method did not finish on three rows. With ``equiv_struct`` it still left 25,957 pairs
+to ``equiv_simple`` on ``m026`` and 3,931 on ``m082`` after several minutes, and ``m067``
+had not finished ``equiv_simple`` at the scope of the whole DTLB after ten minutes. These
+rows name ``abc`` in their last column and are proved with a sequential miter instead:
 
-``m067`` cannot be proved at the DTLB micro unit's ports, because the mutant's ``thread_s2``
-output is 1 instead of 0 from reset until the first lookup. eqy passes its partition of that
-output all the same, because it does not judge the value that the asynchronous reset loads, so
-its pass of ``m067`` is not a proof at those ports. The row needs a scope that holds the
-readers of ``thread_s2`` (the whole DTLB), where the Yosys proof had not finished
-``equiv_simple`` after ten minutes. The row is counted as equivalent on the reason that
-``dv/mutants/resolved.tsv`` gives, and this gap is listed in the README's known issues.
+* Each side is mapped to gates after ``async2sync``. Every register is given the initial
+  value zero, and x constants and undriven nets are tied to zero on both sides alike.
+* Each macro instance is cut out (``expose -evert``). Its outputs become inputs that the two
+  sides share and its inputs become outputs that are compared, so equal macro inputs in
+  every cycle stand for equal read data.
+* ``miter -equiv`` joins the sides on their ports into one circuit with one output, which is
+  high in any cycle in which an output pair differs. It is written as AIGER.
+* ABC's ``dprove`` proves that this output is never high from the zero state. The reset is an
+  input like any other, free in every cycle, so a changed reset value is judged.
+
+Only the line "Networks are equivalent." passes. A counterexample gives "not equivalent", and
+a run without that line, a bounded result, a missing miter or a miter with other than one
+output gives "not proved equivalent". Only the ports are compared, so the unmatched nets of
+``dv/mutants/resolved.tsv`` play no part, and the row must be equivalent at its scope's ports.
+Every Yosys and ABC run of either prover is stopped after ``PROOF_TIMEOUT`` (1,200 s), and a
+stopped run is not proved.
+
+``m067`` is proved at the ports of the whole DTLB, not of the micro unit, because the
+mutant's ``thread_s2`` output is 1 instead of 0 from reset until the first lookup. An earlier
+eqy proof passed that row at the micro unit's ports, because eqy does not judge the value
+that an asynchronous reset loads.
+
+``python3 scripts/mutants.py prove ID`` runs a row's proof alone, with ``--scope`` and
+``--prover`` to try another. To see that the miter fails where it should, we ran it on four
+killed rows, two of them reset values that only the bound checkers stop:
+
+======== ========================= ============================================= ==============
+Row      Scope                     Fault                                         Verdict
+======== ========================= ============================================= ==============
+``m065`` ``dtlb:lw_dtlb``          the DTLB's S2 valid set by reset              not equivalent
+``m101`` ``mshr:lw_mshr_alloc``    thread 0's fair-share window set by reset     not equivalent
+``m025`` ``lsq:lw_lq_search``      ``&&`` to ``||`` in a notification flag       not equivalent
+``m051`` ``array,common:lw_array`` a macro's set select stuck at 1               not equivalent
+======== ========================= ============================================= ==============
+
+ABC found each difference in the first frame. ``m051`` is seen only at the cut macro's
+address, so it also shows that the macro inputs are compared.
+
+``make mutants MUTANTS="m026 m067 m082"`` on two cores (``JOBS=1``) proved all three. The row
+time includes the row's simulation run, and the step times are taken from the times at which
+each run wrote its output:
+
+======== ======== ========== ====== ===== ==========================
+Row      Row time Read sides Miter  ABC   Registers in the miter
+======== ======== ========== ====== ===== ==========================
+``m026`` 193 s    91 s       69 s   20 s  19,920
+``m067`` 269 s    12 s       14 s   241 s 7,867
+``m082`` 98 s     21 s       18 s   46 s  219
+======== ======== ========== ====== ===== ==========================
 
 ``make mutants`` prints, per unit, how many rows a top-level test killed, how many a unit
 testbench killed, and how many were stopped first by an assertion of a bound checker
@@ -1188,8 +1231,10 @@ hot line hold and the DTLB compare had changed it again, and now names ``random_
 reference model reads a wrong load value. Rows ``m109`` to ``m123`` were drawn on the lines
 of the hot line hold and the sum-equality compare (``mutants.py draw --changed``). Of the 109
 rows not proved equivalent, 107 (98.2%) are killed. The target took 987 s on six cores: 196 s
-for the shared builds, 42 s for the baseline and 749 s for the rows. The three eqy proofs
-took 719 s (``m026``), 648 s (``m067``) and 553 s (``m082``) of it, run side by side.
+for the shared builds, 42 s for the baseline and 749 s for the rows. In that run ``m026``,
+``m067`` and ``m082`` were still proved with eqy, in 719 s, 648 s and 553 s side by side.
+They have since been proved in ABC as described above, so the table counts them as
+equivalent on that proof.
 
 ============ ==== ========= ========== ======= ========== ====== ========
 Unit         Rows Top-level Unit bench Checker Equivalent Waived Weakness
