@@ -205,9 +205,10 @@ or run that covers it. A test marked "planned" does not exist yet.
        The other thread's entries for it are not picked, and the holding entry is
        picked first, until it has written. The interface specification bounds the wait
        of a FENCE behind such a store at 64 cycles from the store's commit.
-     - ``hot_line_fence``, ``tb_csb`` (one thread storing to the line every 1 to 4
-       cycles with bank grant delays, and the hot line bound assertion),
-       ``corr_two_thread``
+     - ``hot_line_fence_banks`` (the other thread's loads hold a bank of the line, so its
+       drain writes wait, and the test fails without the hold), ``hot_line_fence``,
+       ``tb_csb`` (one thread storing to the line every 1 to 4 cycles with bank grant
+       delays, and the hot line bound assertion), ``corr_two_thread``
    * - 23
      - Found in code review after the first landing. The core commits a flagged older
        load and a younger store of one thread in one cycle. The load is refused and the

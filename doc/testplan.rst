@@ -486,6 +486,13 @@ hot_line_fence                 thread 1 commits a store to line X in every first
                                fails when the FENCE is accepted later than 64 cycles after the
                                store's commit, when the storm did not run, or when an acquire
                                falls in the window, and both threads read X back at the end
+hot_line_fence_banks           the eager and late cases of ``hot_line_fence`` with every line in
+                               ways 0 to 3, thread 1 storing 8-byte words that walk X in each of
+                               its slots behind two loads, and the loads on pipe 0 holding one
+                               bank of X for 10 to 16 cycles in a row and then leaving it for
+                               one, in 224 cases, fails on the same checks and when thread 0's
+                               entry was never dropped in D1 for thread 1's entry (counted by
+                               the store buffer checker)
 ============================== =================================================================
 
 Before the commit slot rule and the pipelined drain were built, ``commit_order`` and
@@ -1280,9 +1287,11 @@ Not covered yet
   and answer. The lock itself is not visible at the ports. ``busy_replay`` requires a busy
   replay of each thread, but a design that skipped the replay for some loads and still
   returned an allowed value would pass it.
-* ``hot_line_fence`` passes on the design before the hot line hold as well. Its traffic
-  does not bring about the drain timing in which one thread's entry is dropped turn after
-  turn, which ``tb_csb`` reaches with bank grant delays of 3 to 6 cycles.
+* ``hot_line_fence`` passes without the hot line hold as well, because its traffic does not
+  bring about the drain timing in which one thread's entry is dropped turn after turn.
+  ``hot_line_fence_banks`` reaches that timing only with the bank held 12 cycles in 13. A
+  change of the drain's timing can move that period, and the test would then pass without
+  the hold again while its drop count still passes.
 * ``lrsc_spin_probe`` stops at a watchdog of 200,000 cycles. The specification states no
   cycle bound for a spin of this size, only the per-probe wait of 128 cycles.
 * Ordering-hazard reports are required only in the windows the ports show. After a clean

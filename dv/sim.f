@@ -4,6 +4,8 @@
 dv/models/fakeram_256x64.v
 
 // CHECKERS
+// The top-level tests read counts of the checkers when this is defined.
++define+LW_CHECKERS
 dv/checkers/lw_amo_checker.sv
 dv/checkers/lw_array_checker.sv
 dv/checkers/lw_coh_checker.sv

@@ -1,3 +1,8 @@
+// Counts read by the top-level tests.
+package lw_csb_counts;
+  int unsigned cross_drops[2];  // entries dropped in D1 for the other thread's entry, by thread
+endpackage
+
 module lw_csb_checker #(
     parameter CSB_ENTRIES    = 16,
     parameter CSB_THREAD_MAX = 12,
@@ -662,6 +667,13 @@ module lw_csb_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
                   u_drain.d2_take && (u_drain.d2_touch & ~u_drain.d2_full) != 8'd0);
 
+  // DROP COUNT
+  logic dropped_thread;
+  assign dropped_thread = ent_thread_q[drop_idx];
+
+  always_ff @(posedge clk) begin
+    if (rst_n && cross_drop) lw_csb_counts::cross_drops[dropped_thread] <= lw_csb_counts::cross_drops[dropped_thread] + 1;
+  end
 
 endmodule
 

@@ -648,7 +648,8 @@ function automatic string hot_kind_name(int kind);
     0: return "8-byte stores to the other words";
     1: return "8-byte stores to the timed word";
     2: return "4-byte stores to the low half of every word";
-    default: return "1-byte stores to the timed word";
+    3: return "1-byte stores to the timed word";
+    default: return "8-byte stores walking the line";
   endcase
 endfunction
 
@@ -662,6 +663,11 @@ function automatic string hot_loads_name(bit loads);
   return "";
 endfunction
 
+function automatic string hot_lag_name(int lag, int lag_bank);
+  if (lag < 0) return "";
+  return $sformatf(", bank %0d held by loads %0d cycles in %0d", lag_bank, lag, lag + 1);
+endfunction
+
 // Address and size of storm store i. Kind 2 never fills a word, so each of its drains
 // reads the word first.
 function automatic void hot_storm_store(int kind, int i, int tword, output int offset, output int size);
@@ -670,18 +676,42 @@ function automatic void hot_storm_store(int kind, int i, int tword, output int o
     0: begin w = (tword + 1 + i % 7) % 8; size = 3; offset = w * 8; end
     1: begin size = 3; offset = tword * 8; end
     2: begin w = (i * 3) % 8; size = 2; offset = w * 8; end
-    default: begin size = 0; offset = tword * 8 + i % 8; end
+    3: begin size = 0; offset = tword * 8 + i % 8; end
+    default: begin size = 3; offset = (i % 8) * 8; end
   endcase
 endfunction
 
-task automatic hot_case(int period, int kind, bit late, bit loads, int phase, int idx, ref string failures[$],
-                        output int figure, output int window_turns, output int window_commits);
+// Word of the storm's load on pipe p ahead of store i. With a lag, pipe 0 reads the lag bank
+// in lag loads out of every lag + 1 and pipe 1 never reads it. A drain write of that bank then
+// waits for the free cycle or for the arbiter's limit of 8 cycles. The lag cases keep every
+// line in ways 0 to 3, so the loads and the drain meet in one macro of the bank.
+function automatic int hot_load_word(int lag, int lag_bank, int p, int i);
+  int others[6] = '{1, 2, 3, 5, 6, 7};
+  if (lag < 0) return p * 4 + i % 4;
+  if (p == 1) return (lag_bank + others[i % 6]) % 8;
+  if (i % (lag + 1) == lag) return (lag_bank + 4) % 8;
+  return lag_bank;
+endfunction
+
+// Drops of a thread's entry in D1 for the other thread's entry on its line, as counted by the
+// store buffer checker. A build without the bound checkers cannot count them.
+function automatic int csb_cross_drops(int t);
+`ifdef LW_CHECKERS
+  return int'(lw_csb_counts::cross_drops[t]);
+`else
+  return -1;
+`endif
+endfunction
+
+task automatic hot_case(int period, int kind, bit late, bit loads, int lag, int phase, int idx, ref string failures[$],
+                        output int figure, output int window_turns, output int window_commits, output int drops);
   tb_op ts, tf;
   tb_op storm[$];
   tb_op reads[2][8];
   longint unsigned x;
   int owner[int];
   int tword, tsize, toff, origin, release_at, start, lead_turns, lead_commits, pending, made, oldest, acquires;
+  int lag_bank, drops_before;
   bit cut;
   string cut_note;
   x = set_line(HOT_BASE, idx % HOT_SETS, idx / HOT_SETS);
@@ -705,6 +735,8 @@ task automatic hot_case(int period, int kind, bit late, bit loads, int phase, in
   // qualifies, so it commits in release_at, which is checked below.
   made = 0;
   oldest = 0;
+  lag_bank = (idx / HOT_PHASES + phase) % 8;
+  drops_before = csb_cross_drops(0);
   acquires = l2.acq_ops.size();
   origin = cyc + 2;
   release_at = origin + HOT_WARM + HOT_STEP * phase;
@@ -722,7 +754,8 @@ task automatic hot_case(int period, int kind, bit late, bit loads, int phase, in
       if (loads)
         for (int p = 0; p < 2; p++) begin
           tb_op op;
-          op = ld(1, set_line(priv_base(1), HOT_SETS + made % (64 - HOT_SETS), 0) + longint'((p * 4 + made % 4) * 8), 3);
+          op = ld(1, set_line(priv_base(1), HOT_SETS + made % (64 - HOT_SETS), 0) +
+                  longint'(hot_load_word(lag, lag_bank, p, made) * 8), 3);
           op.pipe_pref = p;
         end
       storm.push_back(st(1, x + longint'(offset), size, rnd64()));
@@ -755,6 +788,7 @@ task automatic hot_case(int period, int kind, bit late, bit loads, int phase, in
   core.auto_commit[0] = 1;
   core.auto_commit[1] = 1;
   figure = tf.commit_cycle - ts.commit_cycle;
+  drops = drops_before < 0 ? -1 : csb_cross_drops(0) - drops_before;
 
   // An acquire would mean a miss, and the bound would not apply.
   if (l2.acq_ops.size() != acquires)
@@ -793,9 +827,9 @@ task automatic hot_case(int period, int kind, bit late, bit loads, int phase, in
   cut_note = "";
   if (cut) cut_note = $sformatf(", after the storm stopped %0d cycles past the store", HOT_CAP);
   if (figure > HOT_BOUND)
-    failures.push_back($sformatf("line %h, %s every %0d cycles%s, timed %0d-byte store at word %0d phase %0d, %s FENCE: accepted %0d cycles after the store commit%s",
-                                 x, hot_kind_name(kind), period, hot_loads_name(loads), 1 << tsize, tword, phase,
-                                 hot_mode_name(late), figure, cut_note));
+    failures.push_back($sformatf("line %h, %s every %0d cycles%s%s, timed %0d-byte store at word %0d phase %0d, %s FENCE: accepted %0d cycles after the store commit%s",
+                                 x, hot_kind_name(kind), period, hot_loads_name(loads), hot_lag_name(lag, lag_bank),
+                                 1 << tsize, tword, phase, hot_mode_name(late), figure, cut_note));
 
   // drain both threads, then read X back from both
   wait_core_idle("hot_line_fence storm");
@@ -848,8 +882,8 @@ task automatic t_hot_line_fence();
         worst = -1;
         figures = "";
         for (int phase = 0; phase < HOT_PHASES; phase++) begin
-          int figure, turns, commits;
-          hot_case(period, kind, late, loads, phase, idx, failures, figure, turns, commits);
+          int figure, turns, commits, drops;
+          hot_case(period, kind, late, loads, -1, phase, idx, failures, figure, turns, commits, drops);
           figures = {figures, $sformatf(" %0d", figure)};
           if (figure > worst) worst = figure;
           turns_total += turns;
@@ -867,6 +901,71 @@ task automatic t_hot_line_fence();
   foreach (failures[i]) $display("hot_line_fence: above the bound: %s", failures[i]);
   if (failures.size() > 0)
     $fatal(1, "hot_line_fence: %0d of %0d cases broke the %0d-cycle bound, first: %s", failures.size(), idx, HOT_BOUND, failures[0]);
+endtask
+
+// HOT LINE FENCE BESIDE BANK LOADS
+// The storm walks all eight words of X, so each of thread 1's entries is full after eight
+// commits and ready at once. Its loads keep one bank of X's macro busy, so every drain write
+// of X waits for that bank. Thread 1's next entry is then full before the last one is
+// written, which is the timing in which, without the hold, thread 0's entry is dropped for
+// thread 1's entry turn after turn. A copy of the design without the hold broke the bound only
+// with the bank held 12 cycles in 13, so the sweep spans the periods around it.
+localparam int HOT_LAGS[7] = '{10, 11, 12, 13, 14, 15, 16};  // cycles in a row the loads hold the bank
+
+task automatic t_hot_line_fence_banks();
+  longint unsigned load_lines[$];
+  string failures[$];
+  int idx, turns_total, commits_total, dropped, drops_total;
+  csr_write(LW_CSR_WAY_MASK_T0, 64'h0F);
+  csr_write(LW_CSR_WAY_MASK_T1, 64'h0F);
+  core.oldest_first = 1;
+  core.burst = 1;
+  core.backoff_max = 0;
+  for (int s = HOT_SETS; s < 64; s++) load_lines.push_back(set_line(priv_base(1), s, 0));
+  warm_lines(1, load_lines);
+  idx = 0;
+  turns_total = 0;
+  commits_total = 0;
+  dropped = 0;
+  drops_total = 0;
+  for (int late = 0; late < 2; late++)
+    foreach (HOT_LAGS[l]) begin
+      int worst, cases_dropped;
+      string figures;
+      worst = -1;
+      cases_dropped = 0;
+      figures = "";
+      for (int phase = 0; phase < HOT_PHASES; phase++) begin
+        int figure, turns, commits, drops;
+        hot_case(1, HOT_KINDS, late, 1, HOT_LAGS[l], phase, idx, failures, figure, turns, commits, drops);
+        if (drops < 0)
+          $fatal(1, "hot_line_fence_banks: the store buffer checker is not bound, so its drops cannot be counted");
+        figures = {figures, $sformatf(" %0d", figure)};
+        if (figure > worst) worst = figure;
+        if (drops > 0) cases_dropped++;
+        drops_total += drops;
+        turns_total += turns;
+        commits_total += commits;
+        idx++;
+      end
+      dropped += cases_dropped;
+      $display("hot_line_fence_banks: %s FENCE, bank held %0d cycles in %0d: worst %0d, by phase%s, thread 0's entry dropped in %0d cases",
+               hot_mode_name(late), HOT_LAGS[l], HOT_LAGS[l] + 1, worst, figures, cases_dropped);
+    end
+  core.oldest_first = 0;
+  core.burst = 0;
+  core.backoff_max = 3;
+  csr_write(LW_CSR_WAY_MASK_T0, 64'hFF);
+  csr_write(LW_CSR_WAY_MASK_T1, 64'hFF);
+  $display("hot_line_fence_banks: %0d cases, thread 1 committed %0d stores in %0d of its slots inside the windows, %0d cases above the %0d-cycle bound",
+           idx, commits_total, turns_total, failures.size(), HOT_BOUND);
+  $display("hot_line_fence_banks: thread 0's entry was dropped for thread 1's entry in %0d of %0d cases, %0d drops in all",
+           dropped, idx, drops_total);
+  foreach (failures[i]) $display("hot_line_fence_banks: above the bound: %s", failures[i]);
+  if (failures.size() > 0)
+    $fatal(1, "hot_line_fence_banks: %0d of %0d cases broke the %0d-cycle bound, first: %s", failures.size(), idx, HOT_BOUND, failures[0]);
+  if (dropped == 0)
+    $fatal(1, "hot_line_fence_banks: thread 0's entry was never dropped for thread 1's entry, the case did not reach the drain timing");
 endtask
 
 // TEST TABLE
@@ -887,6 +986,7 @@ task automatic run_store_test(string name, output bit found);
     "probe_during_partial_drain":   t_probe_during_partial_drain();
     "victim_takes_upgrade_way":     t_victim_takes_upgrade_way();
     "hot_line_fence":               t_hot_line_fence();
+    "hot_line_fence_banks":         t_hot_line_fence_banks();
     default: found = 0;
   endcase
 endtask
