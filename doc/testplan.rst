@@ -1226,6 +1226,18 @@ from the second cycle of reset.
 takes line 0 in M and then issues SC.W and SC.D to it with no LR since reset. The reference
 model refuses every one of those SCs, and the test fails unless the model judged all four.
 Row ``m035``, which drops the probe's ordering notification, is killed by ``order_probe``.
+
+Row ``m124`` was added after that run. It never starts the hot line hold and names
+``hot_line_fence_banks``. ``make mutants MUTANTS=m124`` counted it as killed by a checker,
+because the store buffer checker's model of the hold (``a_hold_keeps_other_thread_back``)
+stopped the run in its first case. The same build run with ``+design_asserts_off`` fails on
+the test's own check in 14 of the 224 cases, with the FENCE accepted 77 to 158 cycles after the
+store's commit, all with the bank held 12 cycles in 13. In a copy of the checker without the
+hold model's assertion, the bound assertion (``a_hot_line_bound``) stopped the run in the late
+cases of that period and not in the eager ones. It leaves out the cycles in which a drain stage
+waits for a bank grant, which is the likely reason. ``hot_line_fence`` passes on the row with
+every assertion on.
+
 Random regression
 -----------------
 
