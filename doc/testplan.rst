@@ -486,6 +486,13 @@ hot_line_fence                 thread 1 commits a store to line X in every first
                                fails when the FENCE is accepted later than 64 cycles after the
                                store's commit, when the storm did not run, or when an acquire
                                falls in the window, and both threads read X back at the end
+hot_line_fence_banks           the eager and late cases of ``hot_line_fence`` with every line in
+                               ways 0 to 3, thread 1 storing 8-byte words that walk X in each of
+                               its slots behind two loads, and the loads on pipe 0 holding one
+                               bank of X for 10 to 16 cycles in a row and then leaving it for
+                               one, in 224 cases, fails on the same checks and when thread 0's
+                               entry was never dropped in D1 for thread 1's entry (counted by
+                               the store buffer checker)
 ============================== =================================================================
 
 Before the commit slot rule and the pipelined drain were built, ``commit_order`` and
@@ -1264,6 +1271,18 @@ from the second cycle of reset.
 takes line 0 in M and then issues SC.W and SC.D to it with no LR since reset. The reference
 model refuses every one of those SCs, and the test fails unless the model judged all four.
 Row ``m035``, which drops the probe's ordering notification, is killed by ``order_probe``.
+
+Row ``m124`` was added after that run. It never starts the hot line hold and names
+``hot_line_fence_banks``. ``make mutants MUTANTS=m124`` counted it as killed by a checker,
+because the store buffer checker's model of the hold (``a_hold_keeps_other_thread_back``)
+stopped the run in its first case. The same build run with ``+design_asserts_off`` fails on
+the test's own check in 14 of the 224 cases, with the FENCE accepted 77 to 158 cycles after the
+store's commit, all with the bank held 12 cycles in 13. In a copy of the checker without the
+hold model's assertion, the bound assertion (``a_hot_line_bound``) stopped the run in the late
+cases of that period and not in the eager ones. It leaves out the cycles in which a drain stage
+waits for a bank grant, which is the likely reason. ``hot_line_fence`` passes on the row with
+every assertion on.
+
 Random regression
 -----------------
 
@@ -1325,9 +1344,11 @@ Not covered yet
   and answer. The lock itself is not visible at the ports. ``busy_replay`` requires a busy
   replay of each thread, but a design that skipped the replay for some loads and still
   returned an allowed value would pass it.
-* ``hot_line_fence`` passes on the design before the hot line hold as well. Its traffic
-  does not bring about the drain timing in which one thread's entry is dropped turn after
-  turn, which ``tb_csb`` reaches with bank grant delays of 3 to 6 cycles.
+* ``hot_line_fence`` passes without the hot line hold as well, because its traffic does not
+  bring about the drain timing in which one thread's entry is dropped turn after turn.
+  ``hot_line_fence_banks`` reaches that timing only with the bank held 12 cycles in 13. A
+  change of the drain's timing can move that period, and the test would then pass without
+  the hold again while its drop count still passes.
 * ``lrsc_spin_probe`` stops at a watchdog of 200,000 cycles. The specification states no
   cycle bound for a spin of this size, only the per-probe wait of 128 cycles.
 * Ordering-hazard reports are required only in the windows the ports show. After a clean
