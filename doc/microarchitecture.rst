@@ -191,9 +191,11 @@ bits moved by a step of +1, 0 or -1 (the page offset carry, less one for a negat
 offset). S1 forms the upper base bits plus one and minus one beside the CAM, and S2
 registers all three and picks one by the step, so no carry chain lies between the S2
 registers and the readers of the address. The canonical check, the bare-mode address,
-the kept-fault match, the walk request and the micro-TLB refill read it. The micro-TLB
-has the same compare, and a refill drives port 1 with its full address and a zero
-offset. The load hit latency stays 4 cycles, and no port changes its timing.
+the kept-fault match, the walk request and the micro-TLB refill read it. The page offset
+add, the carries into VA bits 21 and 30, the two increments and the S2 pick form one
+module, ``lw_dtlb_addr``, with an instance for each DTLB port and one in the micro-TLB.
+The micro-TLB has the same compare, and a refill drives port 1 with its full address and
+a zero offset. The load hit latency stays 4 cycles, and no port changes its timing.
 
 A store lookup in S2 that misses the micro-TLB, in Sv39 and with no kept fault for the
 page, registers a refill (``refill_s1``). In the next cycle the refill drives port 1

@@ -23,6 +23,7 @@ rtl/pipe/lw_load_pipe.v
 rtl/dtlb/lw_dtlb.v
 rtl/dtlb/lw_dtlb_port.v
 rtl/dtlb/lw_dtlb_micro.v
+rtl/dtlb/lw_dtlb_addr.v
 rtl/dtlb/lw_dtlb_page_eq.v
 rtl/dtlb/lw_dtlb_sum_eq.v
 rtl/dtlb/lw_dtlb_walk.v

@@ -65,8 +65,6 @@ module lw_dtlb #(
   localparam RSP_PPN_W = 44;
   localparam LEVEL_4K = 2'd0;
   localparam OFFSET_W = LW_IMM_W;
-  localparam HIGH_W = 64 - OFFSET_W;  // VA bits above the page offset
-  localparam CAM_VA_W = OFFSET_W + VPN_W;  // VA bits the CAM reads
 
   function page_match;
     input [VPN_W-1:0] tag_vpn;
@@ -151,39 +149,34 @@ module lw_dtlb #(
 
   // S1 CAM
   // The full address is not formed in S1. Each entry compares base plus offset with its VPN
-  // by sum equality, and only the page offset is added here. The upper base bits plus and
-  // minus one come from the base alone, beside the CAM, so S2 only has to pick one.
+  // by sum equality, and only the page offset is added here.
   wire [PORTS*TLB_ENTRIES-1:0] match_s1;
-  wire [   PORTS*OFFSET_W-1:0] low_s1;
-  wire [     PORTS*HIGH_W-1:0] high_up_s1;
-  wire [     PORTS*HIGH_W-1:0] high_down_s1;
-  wire [            PORTS-1:0] step_up_s1;
-  wire [            PORTS-1:0] step_down_s1;
+  wire [         PORTS*64-1:0] va_s2;
 
   genvar gp;
   genvar ge;
   generate
     for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_cam
-      wire [CAM_VA_W-1:0] base = cam_base_s1[64*gp+:CAM_VA_W];
-      wire [  HIGH_W-1:0] high = cam_base_s1[64*gp+OFFSET_W+:HIGH_W];
+      wire [        63:0] base = cam_base_s1[64*gp+:64];
       wire [OFFSET_W-1:0] offset = cam_offset_s1[OFFSET_W*gp+:OFFSET_W];
       wire                negative = offset[OFFSET_W-1];
       wire                thread = cam_thread_s1[gp];
       wire [  ASID_W-1:0] asid = asid_q[thread*ASID_W+:ASID_W];
-      wire [  OFFSET_W:0] low = {1'b0, base[OFFSET_W-1:0]} + {1'b0, offset};
-      wire                carry_12 = low[OFFSET_W];
+      wire                carry_12;
+      wire                carry_21;
+      wire                carry_30;
 
-      // Above bit 11 the offset is all sign bits. A carry out of the page offset therefore
-      // reaches bit 21 or 30 only through all-ones base bits, and a negative offset borrows
-      // up to there only through all-zero base bits.
-      wire carry_21 = negative ? (carry_12 | (|base[20:12])) : (carry_12 & (&base[20:12]));
-      wire carry_30 = negative ? (carry_12 | (|base[29:12])) : (carry_12 & (&base[29:12]));
-
-      assign low_s1[OFFSET_W*gp+:OFFSET_W]   = low[OFFSET_W-1:0];
-      assign high_up_s1[HIGH_W*gp+:HIGH_W]   = high + 1'b1;
-      assign high_down_s1[HIGH_W*gp+:HIGH_W] = high - 1'b1;
-      assign step_up_s1[gp]                  = carry_12 && !negative;
-      assign step_down_s1[gp]                = !carry_12 && negative;
+      // The full sum is needed only from S2, by the canonical check, the walk request and
+      // the bare-mode address.
+      lw_dtlb_addr u_addr (
+          .clk        (clk),
+          .base_s1    (base),
+          .offset_s1  (offset),
+          .carry_12_s1(carry_12),
+          .carry_21_s1(carry_21),
+          .carry_30_s1(carry_30),
+          .va_s2      (va_s2[64*gp+:64])
+      );
 
       for (ge = 0; ge < TLB_ENTRIES; ge = ge + 1) begin : g_entry
         wire page_hit;
@@ -208,16 +201,9 @@ module lw_dtlb #(
   // S2 REGISTERS
   // A match is dropped when its entry is written or invalidated at the same edge, because S2
   // reads the entry fields again and would otherwise see the new contents.
-  reg  [            PORTS-1:0] valid_s2;
-  reg  [            PORTS-1:0] thread_s2;
-  reg  [PORTS*TLB_ENTRIES-1:0] match_s2;
-  reg  [     PORTS*HIGH_W-1:0] base_high_s2;
-  reg  [     PORTS*HIGH_W-1:0] high_up_s2;
-  reg  [     PORTS*HIGH_W-1:0] high_down_s2;
-  reg  [   PORTS*OFFSET_W-1:0] low_s2;
-  reg  [            PORTS-1:0] step_up_s2;  // upper VA is the base's plus one
-  reg  [            PORTS-1:0] step_down_s2;  // upper VA is the base's minus one
-  wire [         PORTS*64-1:0] va_s2;
+  reg [            PORTS-1:0] valid_s2;
+  reg [            PORTS-1:0] thread_s2;
+  reg [PORTS*TLB_ENTRIES-1:0] match_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,31 +216,6 @@ module lw_dtlb #(
       match_s2  <= match_s1 & ~{PORTS{ent_change}};
     end
   end
-
-  always @(posedge clk) begin : s2_address
-    integer p;
-    for (p = 0; p < PORTS; p = p + 1) begin
-      base_high_s2[HIGH_W*p+:HIGH_W] <= cam_base_s1[64*p+OFFSET_W+:HIGH_W];
-    end
-    high_up_s2   <= high_up_s1;
-    high_down_s2 <= high_down_s1;
-    low_s2       <= low_s1;
-    step_up_s2   <= step_up_s1;
-    step_down_s2 <= step_down_s1;
-  end
-
-  // S2 ADDRESS
-  // The full sum is needed only from S2, by the canonical check, the walk request and the
-  // bare-mode address.
-  generate
-    for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_va
-      wire [HIGH_W-1:0] high = step_up_s2[gp]   ? high_up_s2[HIGH_W*gp+:HIGH_W] :
-                               step_down_s2[gp] ? high_down_s2[HIGH_W*gp+:HIGH_W] :
-                                                  base_high_s2[HIGH_W*gp+:HIGH_W];
-
-      assign va_s2[64*gp+:64] = {high, low_s2[OFFSET_W*gp+:OFFSET_W]};
-    end
-  endgenerate
 
   // S2 ENTRY SELECT
   reg [      PORTS-1:0] hit_any_s2;

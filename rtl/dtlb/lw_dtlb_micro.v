@@ -59,7 +59,6 @@ module lw_dtlb_micro #(
   localparam LEVEL_4K = 2'd0;
   localparam CTX_W = 4 + ASID_W + 2 + 1 + 1;
   localparam OFFSET_W = LW_IMM_W;
-  localparam HIGH_W = 64 - OFFSET_W;
 
   function page_match;
     input [VPN_W-1:0] tag_vpn;
@@ -89,19 +88,24 @@ module lw_dtlb_micro #(
 
   // S1 CAM
   // The compare is the one of the DTLB ports, base plus offset against each VPN by sum
-  // equality, with only the page offset added. The upper base bits plus and minus one are
-  // formed beside it, as in the ports.
+  // equality, with only the page offset added.
   wire [ENTRIES-1:0] match_s1;
   wire               negative_s1 = lk_offset_s1[OFFSET_W-1];
   wire [ ASID_W-1:0] asid_s1 = ctx_asid[lk_thread_s1*ASID_W+:ASID_W];
-  wire [ OFFSET_W:0] low_s1 = {1'b0, lk_base_s1[OFFSET_W-1:0]} + {1'b0, lk_offset_s1};
-  wire [ HIGH_W-1:0] high_up_s1 = lk_base_s1[63:OFFSET_W] + 1'b1;
-  wire [ HIGH_W-1:0] high_down_s1 = lk_base_s1[63:OFFSET_W] - 1'b1;
-  wire               carry_12_s1 = low_s1[OFFSET_W];
-  wire               carry_21_s1 = negative_s1 ? (carry_12_s1 | (|lk_base_s1[20:12])) :
-                                                 (carry_12_s1 & (&lk_base_s1[20:12]));
-  wire               carry_30_s1 = negative_s1 ? (carry_12_s1 | (|lk_base_s1[29:12])) :
-                                                 (carry_12_s1 & (&lk_base_s1[29:12]));
+  wire               carry_12_s1;
+  wire               carry_21_s1;
+  wire               carry_30_s1;
+  wire [       63:0] va_s2;
+
+  lw_dtlb_addr u_addr (
+      .clk        (clk),
+      .base_s1    (lk_base_s1),
+      .offset_s1  (lk_offset_s1),
+      .carry_12_s1(carry_12_s1),
+      .carry_21_s1(carry_21_s1),
+      .carry_30_s1(carry_30_s1),
+      .va_s2      (va_s2)
+  );
 
   genvar ge;
   generate
@@ -126,15 +130,9 @@ module lw_dtlb_micro #(
 
   // S2 REGISTERS
   // A match is dropped when its entry is written or cleared at the same edge.
-  reg                valid_s2;
-  reg                write_s2;
-  reg [  HIGH_W-1:0] base_high_s2;
-  reg [  HIGH_W-1:0] high_up_s2;
-  reg [  HIGH_W-1:0] high_down_s2;
-  reg [OFFSET_W-1:0] low_s2;
-  reg                step_up_s2;  // upper VA is the base's plus one
-  reg                step_down_s2;  // upper VA is the base's minus one
-  reg [ ENTRIES-1:0] match_s2;
+  reg               valid_s2;
+  reg               write_s2;
+  reg [ENTRIES-1:0] match_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,19 +147,8 @@ module lw_dtlb_micro #(
   end
 
   always @(posedge clk) begin
-    write_s2     <= lk_write_s1;
-    base_high_s2 <= lk_base_s1[63:OFFSET_W];
-    high_up_s2   <= high_up_s1;
-    high_down_s2 <= high_down_s1;
-    low_s2       <= low_s1[OFFSET_W-1:0];
-    step_up_s2   <= carry_12_s1 && !negative_s1;
-    step_down_s2 <= !carry_12_s1 && negative_s1;
+    write_s2 <= lk_write_s1;
   end
-
-  // S2 ADDRESS
-  wire [HIGH_W-1:0] high_s2 = step_up_s2   ? high_up_s2 :
-                              step_down_s2 ? high_down_s2 : base_high_s2;
-  wire [      63:0] va_s2 = {high_s2, low_s2};
 
   // S2 ENTRY SELECT
   reg             hit_any_s2;
