@@ -337,7 +337,8 @@ Stage Name     Work
 ===== ======== ==============================================================================
 D0    pick     Choose a ready entry: a filled store miss first, then an entry that holds its
                line (see Fairness), else round-robin per thread, alternating threads when both
-               have one. Lock the entry, register its index, thread and line for D1.
+               have one. Among filled or holding entries the lowest index wins. Lock the
+               entry, register its index, thread and line for D1.
 D1    lookup   Ask maintenance client 1 (``mnt_*``) for the line. Drop the entry if an MSHR
                holds the line (``line_chk_*``), if the probe engine pins its set, or if the
                same line, of either thread, is in D2 to D5 or the miss stage. Without a grant

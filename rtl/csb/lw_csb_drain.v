@@ -108,8 +108,6 @@ module lw_csb_drain #(
   `include "lw_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  integer fill_i;
-  integer hold_i;
   integer pick_t;
   integer pick_i;
   integer bank_i;
@@ -181,40 +179,30 @@ module lw_csb_drain #(
   reg     [CSB_IDX_W-1:0] ptr_q       [0:1];
 
   // D0 PICK
-  // Filled store misses go first, because their MSHR waits for the write before its GrantAck.
-  reg     [CSB_IDX_W-1:0] fill_idx;
-  reg                     fill_any;
   reg     [CSB_ENTRIES-1:0] pick_upper;
   reg     [          1:0] pick_found;
   reg     [CSB_IDX_W-1:0] pick_idx    [0:1];
   reg     [CSB_IDX_W-1:0] pick_low    [0:1];
   reg     [          1:0] pick_low_found;
 
-  always @* begin
-    fill_idx = {CSB_IDX_W{1'b0}};
-    fill_any = 1'b0;
-    for (fill_i = CSB_ENTRIES - 1; fill_i >= 0; fill_i = fill_i - 1) begin
-      if (ent_fill_ready[fill_i]) begin
-        fill_idx = fill_i[CSB_IDX_W-1:0];
-        fill_any = 1'b1;
+  function [CSB_IDX_W-1:0] lowest_index;
+    input [CSB_ENTRIES-1:0] ready;
+    integer i;
+    begin
+      lowest_index = {CSB_IDX_W{1'b0}};
+      for (i = CSB_ENTRIES - 1; i >= 0; i = i - 1) begin
+        if (ready[i]) lowest_index = i[CSB_IDX_W-1:0];
       end
     end
-  end
+  endfunction
+
+  // Filled store misses go first, because their MSHR waits for the write before its GrantAck.
+  wire [CSB_IDX_W-1:0] fill_idx = lowest_index(ent_fill_ready);
+  wire                 fill_any = |ent_fill_ready;
 
   // Then an entry that holds its line against the other thread
-  reg [CSB_IDX_W-1:0] hold_idx;
-  reg                 hold_any;
-
-  always @* begin
-    hold_idx = {CSB_IDX_W{1'b0}};
-    hold_any = 1'b0;
-    for (hold_i = CSB_ENTRIES - 1; hold_i >= 0; hold_i = hold_i - 1) begin
-      if (ent_hold_ready[hold_i]) begin
-        hold_idx = hold_i[CSB_IDX_W-1:0];
-        hold_any = 1'b1;
-      end
-    end
-  end
+  wire [CSB_IDX_W-1:0] hold_idx = lowest_index(ent_hold_ready);
+  wire                 hold_any = |ent_hold_ready;
 
   // Round robin per thread: the lowest ready entry at or above the pointer, else the lowest.
   always @* begin
