@@ -21,6 +21,8 @@ module lw_csb_checker #(
     input logic [          CSB_ENTRIES-1:0] ent_miss_q,
     input logic [   CSB_ENTRIES*LINE_W-1:0] ent_line_q,
     input logic [       CSB_ENTRIES*64-1:0] ent_mask_q,
+    input logic [          CSB_ENTRIES-1:0] ent_fill_ready,
+    input logic [          CSB_ENTRIES-1:0] ent_hold_ready,
     input logic [          CSB_ENTRIES-1:0] take_vec,
     input logic [          CSB_ENTRIES-1:0] close_vec,
     input logic [          CSB_ENTRIES-1:0] free_vec,
@@ -325,6 +327,24 @@ module lw_csb_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    d0_take && !fill_any && !hold_any && (&pick_found) && last_turn_valid_q |->
                    cand_thread != last_turn_q);
+
+  // A filled store miss goes ahead of a holding entry, and both go ahead of the round robin.
+  // Among several, the lowest-numbered one is taken.
+  logic [CSB_ENTRIES-1:0] fill_first;
+  logic [CSB_ENTRIES-1:0] hold_first;
+
+  assign fill_first = ent_fill_ready & (~ent_fill_ready + 1'b1);
+  assign hold_first = ent_hold_ready & (~ent_hold_ready + 1'b1);
+
+  a_drain_fill_then_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (|take_vec) && (|ent_fill_ready) |-> take_vec == fill_first)
+  else $error("CSB D0 passed over the lowest filled store miss");
+
+  a_drain_hold_before_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (|take_vec) && !(|ent_fill_ready) && (|ent_hold_ready) |-> take_vec == hold_first)
+  else $error("CSB D0 passed over the lowest holding entry");
 
   // EXACTLY-ONCE WRITE OF COMMITTED BYTES
   logic [63:0] committed_q[CSB_ENTRIES];
@@ -686,6 +706,8 @@ bind lw_csb lw_csb_checker #(
     .ent_miss_q     (ent_miss_q),
     .ent_line_q     (ent_line_q),
     .ent_mask_q     (ent_mask_q),
+    .ent_fill_ready (ent_fill_ready),
+    .ent_hold_ready (ent_hold_ready),
     .take_vec       (take_vec),
     .close_vec      (close_vec),
     .free_vec       (free_vec),
