@@ -965,44 +965,47 @@ store.
 
 Measured by ``make test`` on the design as it stands, after exclusions:
 
-========================= ================== ================
-File under ``rtl/``       Lines              Branches
-========================= ================== ================
-``amo/lw_amo.v``          43/43 (100.0%)     60/60 (100.0%)
-``amo/lw_amo_alu.v``      14/14 (100.0%)     24/24 (100.0%)
-``amo/lw_amo_port.v``     n/a                24/24 (100.0%)
-``amo/lw_amo_resv.v``     12/12 (100.0%)     16/16 (100.0%)
-``array/lw_array.v``      13/13 (100.0%)     10/10 (100.0%)
-``array/lw_array_tags.v`` 32/32 (100.0%)     36/36 (100.0%)
-``array/lw_bank_arb.v``   17/17 (100.0%)     22/22 (100.0%)
-``coh/lw_coh.v``          48/48 (100.0%)     40/40 (100.0%)
-``coh/lw_coh_probe.v``    35/35 (100.0%)     36/36 (100.0%)
-``common/lw_rst_sync.v``  1/1 (100.0%)       2/2 (100.0%)
-``common/lw_sram_1p.v``   n/a                n/a
-``csb/lw_csb.v``          71/71 (100.0%)     40/40 (100.0%)
-``csb/lw_csb_drain.v``    35/35 (100.0%)     58/58 (100.0%)
-``csr/lw_csr.v``          45/45 (100.0%)     38/38 (100.0%)
-``dtlb/lw_dtlb.v``        50/50 (100.0%)     20/20 (100.0%)
-``dtlb/lw_dtlb_micro.v``  44/44 (100.0%)     22/22 (100.0%)
-``dtlb/lw_dtlb_port.v``   23/23 (100.0%)     10/10 (100.0%)
-``dtlb/lw_dtlb_walk.v``   31/31 (100.0%)     26/26 (100.0%)
-``evict/lw_evict.v``      16/16 (100.0%)     30/30 (100.0%)
-``evict/lw_evict_wbb.v``  44/44 (100.0%)     48/48 (100.0%)
-``lsq/lw_lq.v``           85/85 (100.0%)     40/40 (100.0%)
-``lsq/lw_lq_search.v``    66/66 (100.0%)     22/22 (100.0%)
-``lsq/lw_lsq.v``          n/a                n/a
-``lsq/lw_lsq_ctrl.v``     7/7 (100.0%)       6/6 (100.0%)
-``lsq/lw_sq.v``           71/71 (100.0%)     48/48 (100.0%)
-``lsq/lw_sq_fwd.v``       27/27 (100.0%)     14/14 (100.0%)
-``lsq/lw_st_pipe.v``      39/39 (100.0%)     10/10 (100.0%)
-``lw_top.v``              n/a                n/a
-``mshr/lw_fill_buffer.v`` 97/97 (100.0%)     72/72 (100.0%)
-``mshr/lw_mshr.v``        9/9 (100.0%)       6/6 (100.0%)
-``mshr/lw_mshr_alloc.v``  125/125 (100.0%)   53/53 (100.0%)
-``mshr/lw_mshr_entry.v``  58/58 (100.0%)     72/72 (100.0%)
-``pipe/lw_load_pipe.v``   88/88 (100.0%)     26/26 (100.0%)
-whole RTL                 1246/1246 (100.0%) 931/931 (100.0%)
-========================= ================== ================
+========================== ================== ================
+File under ``rtl/``        Lines              Branches
+========================== ================== ================
+``amo/lw_amo.v``           43/43 (100.0%)     60/60 (100.0%)
+``amo/lw_amo_alu.v``       14/14 (100.0%)     24/24 (100.0%)
+``amo/lw_amo_port.v``      n/a                24/24 (100.0%)
+``amo/lw_amo_resv.v``      12/12 (100.0%)     16/16 (100.0%)
+``array/lw_array.v``       13/13 (100.0%)     10/10 (100.0%)
+``array/lw_array_tags.v``  32/32 (100.0%)     36/36 (100.0%)
+``array/lw_bank_arb.v``    17/17 (100.0%)     22/22 (100.0%)
+``coh/lw_coh.v``           48/48 (100.0%)     40/40 (100.0%)
+``coh/lw_coh_probe.v``     35/35 (100.0%)     36/36 (100.0%)
+``common/lw_rst_sync.v``   1/1 (100.0%)       2/2 (100.0%)
+``common/lw_sram_1p.v``    n/a                n/a
+``csb/lw_csb.v``           84/84 (100.0%)     48/48 (100.0%)
+``csb/lw_csb_drain.v``     36/36 (100.0%)     60/60 (100.0%)
+``csr/lw_csr.v``           45/45 (100.0%)     38/38 (100.0%)
+``dtlb/lw_dtlb.v``         34/34 (100.0%)     20/20 (100.0%)
+``dtlb/lw_dtlb_addr.v``    7/7 (100.0%)       8/8 (100.0%)
+``dtlb/lw_dtlb_micro.v``   38/38 (100.0%)     22/22 (100.0%)
+``dtlb/lw_dtlb_page_eq.v`` n/a                n/a
+``dtlb/lw_dtlb_port.v``    23/23 (100.0%)     10/10 (100.0%)
+``dtlb/lw_dtlb_sum_eq.v``  n/a                n/a
+``dtlb/lw_dtlb_walk.v``    31/31 (100.0%)     26/26 (100.0%)
+``evict/lw_evict.v``       16/16 (100.0%)     30/30 (100.0%)
+``evict/lw_evict_wbb.v``   44/44 (100.0%)     48/48 (100.0%)
+``lsq/lw_lq.v``            85/85 (100.0%)     40/40 (100.0%)
+``lsq/lw_lq_search.v``     66/66 (100.0%)     22/22 (100.0%)
+``lsq/lw_lsq.v``           n/a                n/a
+``lsq/lw_lsq_ctrl.v``      7/7 (100.0%)       6/6 (100.0%)
+``lsq/lw_sq.v``            71/71 (100.0%)     48/48 (100.0%)
+``lsq/lw_sq_fwd.v``        27/27 (100.0%)     14/14 (100.0%)
+``lsq/lw_st_pipe.v``       39/39 (100.0%)     10/10 (100.0%)
+``lw_top.v``               n/a                n/a
+``mshr/lw_fill_buffer.v``  97/97 (100.0%)     72/72 (100.0%)
+``mshr/lw_mshr.v``         9/9 (100.0%)       6/6 (100.0%)
+``mshr/lw_mshr_alloc.v``   125/125 (100.0%)   53/53 (100.0%)
+``mshr/lw_mshr_entry.v``   58/58 (100.0%)     72/72 (100.0%)
+``pipe/lw_load_pipe.v``    88/88 (100.0%)     26/26 (100.0%)
+whole RTL                  1245/1245 (100.0%) 949/949 (100.0%)
+========================== ================== ================
 
 Coverage costs about a fifth more CPU time. Back to back with ``JOBS=3`` on the shared 8-core
 machine, ``make test`` took 842 s of CPU time and 9 min 40 s with coverage, and 701 s and
