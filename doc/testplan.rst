@@ -1233,18 +1233,19 @@ testbench killed, and how many were stopped first by an assertion of a bound che
 (``dv/checkers``), whatever the test. Checker stops are frequent in top-level tests, because
 the checkers see a fault inside the block before its effect reaches the models.
 
-The table below gives the outcome of the 118 rows as ``make mutants`` printed it in the
-last full run, on the shared builds, in ``taskset -c 2-7 bash .ci/run`` on commit fd6b27a.
-Row ``m100`` left the table because the late-answer fix removed its line. ``m059`` survived
-``random_s3`` once the timing work had changed that run's traffic, then ``random_a2`` once the
-hot line hold and the DTLB compare had changed it again, and now names ``random_s4``, whose
-reference model reads a wrong load value. Rows ``m109`` to ``m123`` were drawn on the lines
-of the hot line hold and the sum-equality compare (``mutants.py draw --changed``). Of the 109
-rows not proved equivalent, 107 (98.2%) are killed. The target took 987 s on six cores: 196 s
-for the shared builds, 42 s for the baseline and 749 s for the rows. In that run ``m026``,
-``m067`` and ``m082`` were still proved with eqy, in 719 s, 648 s and 553 s side by side.
-They have since been proved in ABC as described above, so the table counts them as
-equivalent on that proof.
+The table below gives the outcome of the 123 rows as ``make mutants`` printed it in the
+last full run, on the shared builds, in ``taskset -c 2,3 bash .ci/run`` on commit 4626672.
+Row ``m100`` left the table because the late-answer fix removed its line, and rows ``m116``,
+``m117`` and ``m120`` because the shared S1 address unit and the drain's lowest-index
+function removed theirs. ``m059`` survived ``random_s3`` once the timing work had changed that
+run's traffic, then ``random_a2`` once the hot line hold and the DTLB compare had changed it
+again, and now names ``random_s4``, whose reference model reads a wrong load value. Rows
+``m109`` to ``m123`` were drawn on the lines of the hot line hold and the sum-equality compare,
+and ``m125`` to ``m131`` on those of the shared S1 address unit and the lowest-index function
+(``mutants.py draw --changed``). ``m124`` removes the hot line hold for
+``hot_line_fence_banks``. Of the 114 rows not proved equivalent, 112 (98.2%) are killed. The
+target took 984 s on two cores: 262 s for the shared builds, 124 s for the baseline and 598 s
+for the rows. Every proof of an equivalent row judges reset values.
 
 ============ ==== ========= ========== ======= ========== ====== ========
 Unit         Rows Top-level Unit bench Checker Equivalent Waived Weakness
@@ -1252,15 +1253,15 @@ Unit         Rows Top-level Unit bench Checker Equivalent Waived Weakness
 atomics      13   8         0          3       2          0      0
 array        10   3         4          1       2          0      0
 coherence    7    3         1          2       0          1      0
-store buffer 21   1         4          15      1          0      0
+store buffer 24   1         4          18      1          0      0
 CSRs         3    1         2          0       0          0      0
-DTLB         17   6         8          2       1          0      0
+DTLB         19   6         10         2       1          0      0
 eviction     6    1         2          3       0          0      0
 LSQ          22   11        5          4       2          0      0
 MSHR file    13   2         3          6       1          1      0
 load pipe    3    0         1          2       0          0      0
 ``lw_top``   3    3         0          0       0          0      0
-all          118  39        30         38      9          2      0
+all          123  39        32         41      9          2      0
 ============ ==== ========= ========== ======= ========== ====== ========
 
 The only survivors that are not proved equivalent are ``m009`` and ``m015``, which are
@@ -1275,8 +1276,8 @@ takes line 0 in M and then issues SC.W and SC.D to it with no LR since reset. Th
 model refuses every one of those SCs, and the test fails unless the model judged all four.
 Row ``m035``, which drops the probe's ordering notification, is killed by ``order_probe``.
 
-Row ``m124`` was added after that run. It never starts the hot line hold and names
-``hot_line_fence_banks``. ``make mutants MUTANTS=m124`` counted it as killed by a checker,
+Row ``m124`` never starts the hot line hold and names ``hot_line_fence_banks``. ``make
+mutants`` counts it as killed by a checker,
 because the store buffer checker's model of the hold (``a_hold_keeps_other_thread_back``)
 stopped the run in its first case. The same build run with ``+design_asserts_off`` fails on
 the test's own check in 14 of the 224 cases, with the FENCE accepted 77 to 158 cycles after the
