@@ -29,6 +29,14 @@ export CORE_UTILIZATION ?= 48
 export PLACE_DENSITY    ?= 0.58
 export MACRO_PLACE_HALO  = 2 2
 
+# TIMING REPAIR
+# Repair works to these margins (ps) at CTS and after global route, because detailed
+# routing moved the final figures: the first full-size layout of this RTL, repaired to
+# 0 ps, ended at -11.9 ps of setup at WC and -32.2 ps of hold at BC. The targets stay
+# 0 ps at both corners; the margins only make repair stop later.
+export SETUP_SLACK_MARGIN ?= 40
+export HOLD_SLACK_MARGIN  ?= 50
+
 # HOOKS
 export PRE_CTS_TCL           = $(LAYOUT_ROOT)/syn/reset_timing.tcl
 export POST_CTS_TCL          = $(LAYOUT_ROOT)/syn/cts_reports.tcl

@@ -6,12 +6,12 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # PORT CLOCK
 # The core and the L2 are clocked from the same tree as this block, so port delays count
 # from a virtual clock whose source latency stands for that tree. The maximum is the
-# largest insertion delay of clk at WC and the minimum the smallest at BC, both from the
-# clock latency report of the last routed full-size layout ("Timing constraints", section
-# Port clock). Source latency is used because the flow drops a virtual clock's network
+# largest insertion delay of clk at WC and the minimum the smallest at BC, each from the
+# clock latency report of a routed full-size layout ("Timing constraints", section Port
+# clock). Source latency is used because the flow drops a virtual clock's network
 # latency once it propagates the clocks. Both corners take this one range, because the
 # layout flow times its corners under a single mode.
-set tree_latency_max 430.3
+set tree_latency_max 457.3
 set tree_latency_min 220.5
 create_clock -name port_clk -period 2500
 set_clock_latency -source -max $tree_latency_max [get_clocks port_clk]
