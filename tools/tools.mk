@@ -216,7 +216,7 @@ eqcheck-inputs:
 	  python3 tools/eq_units.py job --output $$folder/job.yaml --top $(TOP) \
 	    --design in/ref.v,in/units.boxes --design in/net.v,in/units.boxes --liberty $(EQ_LIBS) \
 	    --mode replace --key golden_x=dont_care --key coarse_cells=true --clock clk \
-	    --reset rst_n=0 --reset-cycles $(EQ_RESET_CYCLES) --controls $$folder/inputs.json \
+	    --reset rst_n=0 --reset-cycles $(EQ_RESET_CYCLES) \
 	    --hints in/stages --threads $(EQ_THREADS) --wall $(EQ_WALL); \
 	done
 	@mkdir -p $(EQ_DIR)/routed/in
