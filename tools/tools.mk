@@ -215,7 +215,7 @@ eqcheck-inputs:
 	  cp -al $(EQ_STAGES) $$folder/in/stages; \
 	  python3 tools/eq_units.py job --output $$folder/job.yaml --top $(TOP) \
 	    --design in/ref.v,in/units.boxes --design in/net.v,in/units.boxes --liberty $(EQ_LIBS) \
-	    --mode replace --key golden_x=dont_care --key coarse_cells=true --clock clk \
+	    --mode replace --key golden_x=dont_care --key coarse_cells=true --key control_rule=off --clock clk \
 	    --reset rst_n=0 --reset-cycles $(EQ_RESET_CYCLES) \
 	    --hints in/stages --threads $(EQ_THREADS) --wall $(EQ_WALL); \
 	done
