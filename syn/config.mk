@@ -33,7 +33,7 @@ export MACRO_PLACE_HALO  = 2 2
 # Repair works to these margins (ps) at CTS and after global route, because detailed
 # routing moved the final figures: the first full-size layout of this RTL, repaired to
 # 0 ps, ended at -11.9 ps of setup at WC and -32.2 ps of hold at BC. The targets stay
-# 0 ps at both corners; the margins only make repair stop later.
+# 0 ps at both corners, and the margins only make repair stop later.
 export SETUP_SLACK_MARGIN ?= 40
 export HOLD_SLACK_MARGIN  ?= 50
 
