@@ -248,7 +248,8 @@ def command_inputs(args):
         raise UnitError(f"{args.boxes}: boxes {sorted(set(box_order))} do not fit the units boxed here"
                         f" ({sorted(wanted)})")
 
-    # The clock and reset pins of a box are named as its controls, which no library marks.
+    # The clock and reset pins of each box are recorded. Jobs do not name them, because the
+    # checker takes only pins of library cells as box controls.
     # A unit without registers has neither.
     controls = set()
     for instance in boxed:
@@ -324,8 +325,6 @@ def command_job(args):
         lines.append("reset: {" + ", ".join(f"{name}: {level}" for name, level in
                                              (item.split("=", 1) for item in args.reset)) + "}")
         lines.append(f"reset_cycles: {args.reset_cycles}")
-    if args.controls:
-        lines.append(f"box_controls: {yaml_list(json.loads(Path(args.controls).read_text())['controls'])}")
     if args.hints:
         lines.append(f"hints: {yaml_list(args.hints)}")
     lines += [f"threads: {args.threads}", f"budget_wall_s: {args.wall}", "report_json: report.json",
@@ -423,7 +422,6 @@ def main():
     job.add_argument("--clock", nargs="+", required=True)
     job.add_argument("--reset", nargs="*", default=[], help="NAME=LEVEL")
     job.add_argument("--reset-cycles", type=int, default=0)
-    job.add_argument("--controls", help="the record of the inputs step, for the boxes' control pins")
     job.add_argument("--hints", nargs="*", default=[])
     job.add_argument("--threads", type=int, required=True)
     job.add_argument("--wall", type=int, required=True)
