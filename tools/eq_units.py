@@ -74,16 +74,20 @@ def unit_modules(units):
     return modules
 
 
-# Every unit module but those that stay in every job is proved in a job of its own. The
-# top's own logic and the units that stay in every job are proved in the top job, where
-# every other unit is a black box.
+# Every unit instance but those that stay in the top is proved alone, in a job named after
+# the instance. The top's own logic and the units that stay in it are proved in the top
+# job, where every other unit is a black box.
 def plan_jobs(units, always_in):
     modules = unit_modules(units)
     for module in always_in:
         if module not in modules:
             raise UnitError(f"{module} is not a unit of the top")
     jobs = [(TOP_JOB, list(always_in))]
-    jobs += [(module, [module]) for module in modules if module not in always_in]
+    for module, instance in units:
+        if module not in always_in:
+            if instance in (TOP_JOB, WHOLE_JOB):
+                raise UnitError(f"the instance {instance} has the name of a job")
+            jobs.append((instance, [module]))
     return jobs
 
 
@@ -191,7 +195,9 @@ def command_inputs(args):
     jobs = dict(plan_jobs(units, args.always_in))
     if args.job not in jobs:
         raise UnitError(f"no job {args.job}")
-    proved = set(jobs[args.job]) | set(args.always_in)
+    if args.job != TOP_JOB:
+        raise UnitError(f"{args.job} is a unit job, which the command unit writes")
+    proved = set(args.always_in)
     boxed = {instance: module for module, instance in units if module not in proved}
 
     header, modules, order = split_modules(args.netlist)
@@ -266,6 +272,92 @@ def command_inputs(args):
     return 0
 
 
+# INPUTS OF A UNIT JOB
+# A parameter of a box is written as a sized constant, such as 32'sh00000026.
+def box_parameters(path):
+    found = {}
+    pattern = re.compile(r"^//\s*(\S+):\s*([A-Za-z_]\w*)\s*#\((.*)\)\s*$")
+    for line in read_text(path).splitlines():
+        match = pattern.match(line)
+        if not match:
+            continue
+        values = []
+        for name, value in re.findall(r"\.([A-Za-z_]\w*)\(([^()]*)\)", match.group(3)):
+            number = re.fullmatch(r"(\d+)'(s?)([hdb])([0-9a-fA-F_]+)", value.strip())
+            if not number:
+                raise UnitError(f"{path}: parameter {name} of {match.group(1)} is no sized number: {value}")
+            width, signed, base, digits = number.groups()
+            parsed = int(digits.replace("_", ""), {"h": 16, "d": 10, "b": 2}[base])
+            if signed and parsed >= 1 << (int(width) - 1):
+                parsed -= 1 << int(width)
+            values.append(f"{name}={parsed}")
+        found[match.group(1)] = (match.group(2), values)
+    return found
+
+
+def command_unit(args):
+    units = rtl_units(args.list, args.top)
+    jobs = dict(plan_jobs(units, args.always_in))
+    if args.job not in jobs or args.job == TOP_JOB:
+        raise UnitError(f"no unit job {args.job}")
+    module = jobs[args.job][0]
+
+    # Parameters of the instance, from the top job's reference, whose boxes are named by them.
+    box_names = ref_boxes(args.ref, args.top)
+    if args.job not in box_names:
+        raise UnitError(f"{args.ref}: no box for {args.job}")
+    parameters = box_parameters(args.boxes)
+    box = box_names[args.job]
+    if box in parameters:
+        if parameters[box][0] != module:
+            raise UnitError(f"{args.boxes}: box {box} is a {parameters[box][0]}, not a {module}")
+        values = parameters[box][1]
+    elif box == module:
+        values = []
+    else:
+        raise UnitError(f"{args.boxes}: no parameters for box {box}")
+
+    # The instance's module of the netlist, under the name of the RTL's module.
+    header, modules, order = split_modules(args.netlist)
+    placed = top_units(modules, args.top, units)
+    built = placed[args.job]
+    kept = reachable(built, modules)
+    clash = [name for name in kept if name == module and name != built]
+    if clash:
+        raise UnitError(f"{args.netlist}: {module} lies below {built}")
+    with open(args.output, "w") as out:
+        out.writelines(header)
+        for name in order:
+            if name not in kept:
+                continue
+            lines = list(modules[name])
+            if name == built and built != module:
+                for number, line in enumerate(lines):
+                    match = MODULE_START.match(line)
+                    if match:
+                        lines[number] = line[:match.start(1)] + module + line[match.end(1):]
+                        break
+            out.writelines(lines)
+
+    # A unit without registers has no clock and no reset.
+    declared = {name for _, _, name in ports(modules[built])}
+    clocked = all(pin in declared for pin in args.clock_pins)
+    if not clocked and any(pin in declared for pin in args.clock_pins):
+        raise UnitError(f"{built} has some of the pins {' '.join(args.clock_pins)} but not all")
+    print(" ".join([module, "1" if clocked else "0"] + [f"-G{value}" for value in values]))
+    return 0
+
+
+# A unit job takes its macros from their Liberty files, and every other module of the unit
+# is built in its netlist, so the reference may hold no other box.
+def command_unit_boxes(args):
+    names = re.findall(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)", strip_comments(read_text(args.boxes)), re.M)
+    others = [name for name in names if name.lstrip("\\") not in args.liberty_cells]
+    if others:
+        raise UnitError(f"{args.boxes}: boxes other than macros: {' '.join(others)}")
+    return 0
+
+
 # FLAT AND HIERARCHICAL NETLISTS OF ONE RUN
 def cell_count(lines, modules):
     count = 0
@@ -320,7 +412,10 @@ def command_job(args):
     lines += [f"verilog_design1_top: {args.top}", f"verilog_design2_top: {args.top}",
               f"liberty_files: {yaml_list(args.liberty)}", f"mode: {args.mode}"]
     lines += [f"{key}: {value}" for key, value in (item.split("=", 1) for item in args.key)]
-    lines.append(f"clock: {yaml_list(args.clock)}")
+    if args.clock:
+        lines.append(f"clock: {yaml_list(args.clock)}")
+    elif args.reset:
+        raise UnitError("a reset needs a clock")
     if args.reset:
         lines.append("reset: {" + ", ".join(f"{name}: {level}" for name, level in
                                              (item.split("=", 1) for item in args.reset)) + "}")
@@ -339,8 +434,10 @@ def command_table(args):
     jobs = plan_jobs(units, args.always_in)
     rows = []
     for job, modules in jobs:
-        parts = [args.top] if job == TOP_JOB else []
-        parts += [instance for module, instance in units if module in modules]
+        if job == TOP_JOB:
+            parts = [args.top] + [instance for module, instance in units if module in modules]
+        else:
+            parts = [f"{job} ({modules[0]})"]
         rows.append((job, ", ".join(parts)))
     rows.append((WHOLE_JOB, "routed netlist against the synthesized netlist"))
 
@@ -406,6 +503,22 @@ def main():
     inputs.add_argument("--boxes-output", required=True)
     inputs.set_defaults(run=command_inputs)
 
+    unit = commands.add_parser("unit", help="write the netlist of one unit job and print its module,"
+                                " whether it is clocked and its parameters")
+    design_options(unit)
+    unit.add_argument("--job", required=True)
+    unit.add_argument("--netlist", required=True, help="the hierarchical netlist")
+    unit.add_argument("--ref", required=True, help="the top job's reference, for its box names")
+    unit.add_argument("--boxes", required=True, help="the top job's box file, with the boxes' parameters")
+    unit.add_argument("--clock-pins", nargs="+", required=True)
+    unit.add_argument("--output", required=True)
+    unit.set_defaults(run=command_unit)
+
+    unit_boxes = commands.add_parser("unit-boxes", help="check that a unit's reference boxes only macros")
+    unit_boxes.add_argument("--boxes", required=True)
+    unit_boxes.add_argument("--liberty-cells", nargs="*", default=[])
+    unit_boxes.set_defaults(run=command_unit_boxes)
+
     census = commands.add_parser("census", help="compare cells by unit in the flat and hierarchical netlists")
     design_options(census)
     census.add_argument("--hier", required=True)
@@ -419,7 +532,7 @@ def main():
     job.add_argument("--liberty", nargs="+", required=True)
     job.add_argument("--mode", required=True)
     job.add_argument("--key", action="append", default=[], help="another key as KEY=VALUE")
-    job.add_argument("--clock", nargs="+", required=True)
+    job.add_argument("--clock", nargs="*", default=[], help="none for a unit without registers")
     job.add_argument("--reset", nargs="*", default=[], help="NAME=LEVEL")
     job.add_argument("--reset-cycles", type=int, default=0)
     job.add_argument("--hints", nargs="*", default=[])
@@ -446,7 +559,7 @@ def command_units(args):
         jobs = dict(plan_jobs(units, args.always_in))
         if args.boxed not in jobs:
             raise UnitError(f"no job {args.boxed}")
-        proved = set(jobs[args.boxed]) | set(args.always_in)
+        proved = set(args.always_in) if args.boxed == TOP_JOB else set(jobs[args.boxed])
         print(" ".join(module for module in unit_modules(units) if module not in proved))
     elif args.jobs:
         print(" ".join(job for job, _ in plan_jobs(units, args.always_in)))

@@ -158,16 +158,19 @@ $(GLS_RUNS): gls-%: gls-files
 
 # EQUIVALENCE
 # make eqcheck runs outside CI and proves the routed netlist equal to the RTL in two steps.
-# First each unit of the hierarchical netlist of make synth is proved against the RTL in a
-# job of its own, beside the top's logic, with the other units as black boxes at their
-# pins. The top job proves the top's logic alone in the same way. The reset synchronizer
-# stays in every job, because a boxed synchronizer would leave the other units without a
-# reset. Then the routed netlist is proved against the whole hierarchical netlist,
-# register by register. That netlist is the one whose flat copy was laid out, which the
-# target checks first.
-# A unit job holds rst_n low for EQ_RESET_CYCLES clocks, as synthesis assumes, and lets an
-# x of the reference take any value (golden_x: dont_care, see ref.findings). The macro
-# comes from its Liberty file alone, because a box of the same name beside it is refused.
+# First each unit instance of the hierarchical netlist of make synth is proved alone
+# against the RTL of its module, with the instance's parameters, in a job named after the
+# instance. The top job proves the top's logic and the reset synchronizer against the RTL,
+# with every unit a black box at its pins. Then the routed netlist is proved against the
+# whole hierarchical netlist, register by register. That netlist is the one whose flat copy
+# was laid out, which the target checks first.
+# The top job's reference names each box by its parameters, and the unit jobs take the
+# parameters from there. A unit job's stages come from a synthesis of the unit alone with
+# those parameters, because the checker refuses stages of the whole design as too large.
+# They only guide the search. A job holds rst_n low for EQ_RESET_CYCLES clocks, as
+# synthesis assumes, and lets an x of the reference take any value (golden_x: dont_care,
+# see ref.findings). The macro comes from its Liberty file alone, because a box of the
+# same name beside it is refused.
 # eqcheck refuses inputs in its own folder, so they lie in in/ below each job's folder.
 # Every job runs even when an earlier one fails, and only exit 0 with a report is a pass.
 EQCHECK         ?= eqcheck
@@ -182,8 +185,12 @@ EQ_RESET_CYCLES ?= 4
 EQ_LIBS          = $(SYNTH_LIBS_WC)
 EQ_ALWAYS_IN    := lw_rst_sync
 EQ_BOX_PINS     := clk rst_n
+EQ_PERIOD       := $(shell sed -n 's/^create_clock -name clk -period \([0-9.]*\) .*/\1/p' $(SYNTH_SDC))
 EQ_UNITS_ARGS    = --list $(RTL_F) --top $(TOP) --always-in $(EQ_ALWAYS_IN)
 EQ_JOBS          = $(shell python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --jobs) routed
+EQ_JOB_KEYS      = --liberty $(EQ_LIBS) --mode replace --key golden_x=dont_care --key coarse_cells=true \
+  --key control_rule=off --threads $(EQ_THREADS) --wall $(EQ_WALL)
+EQ_FINDINGS_OK   = '^(box|file|memory|module|wire|x) '
 
 .PHONY: eqcheck eqcheck-inputs
 
@@ -192,33 +199,55 @@ eqcheck: eqcheck-inputs
 	python3 tools/eq_units.py table $(EQ_UNITS_ARGS) --folder $(EQ_DIR) | tee $(EQ_DIR)/results.txt
 
 eqcheck-inputs:
-	@test -n "$(filter-out routed,$(EQ_JOBS))" || { echo "error: no unit jobs" >&2; exit 1; }
+	@test -n "$(filter-out top routed,$(EQ_JOBS))" || { echo "error: no unit jobs" >&2; exit 1; }
+	@test -n "$(EQ_PERIOD)" || { echo "error: no clock period for clk in $(SYNTH_SDC)" >&2; exit 1; }
 	@test -s $(EQ_NETLIST) || { echo "error: no routed netlist at $(EQ_NETLIST)" >&2; exit 1; }
 	@test -s $(EQ_HIER) || { echo "error: no hierarchical netlist at $(EQ_HIER), run make synth" >&2; exit 1; }
 	@test -d $(EQ_STAGES) || { echo "error: no stages at $(EQ_STAGES), run make synth" >&2; exit 1; }
 	@cmp -s $(SYNTH_DIR)/lw_top.v $(EQ_LAID_OUT) || { echo "error: $(EQ_LAID_OUT) is not the netlist of $(SYNTH_DIR)" >&2; exit 1; }
 	python3 tools/eq_units.py census $(EQ_UNITS_ARGS) --hier $(EQ_HIER) --flat $(SYNTH_DIR)/lw_top.v
 	rm -rf $(addprefix $(EQ_DIR)/,$(EQ_JOBS)) $(EQ_DIR)/results.txt
-	for job in $(filter-out routed,$(EQ_JOBS)); do \
+	@# top job
+	folder=$(EQ_DIR)/top; mkdir -p $$folder/in $$folder/ref; \
+	boxed=$$(python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --boxed top); \
+	$(GATESYN) ref --top $(TOP) --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) --boxes-by-parameters \
+	  $(addprefix -G,$(SYNTH_PARAMS)) -o $$folder/ref/ref.v --findings $$folder/ref.findings \
+	  -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 || { echo "error: gatesyn ref failed for top" >&2; exit 1; }; \
+	if grep -vE $(EQ_FINDINGS_OK) $$folder/ref.findings; then echo "error: findings of a kind the job does not handle in top" >&2; exit 1; fi; \
+	cp $$folder/ref/ref.v $$folder/in/ref.v; \
+	python3 tools/eq_units.py inputs $(EQ_UNITS_ARGS) --job top --netlist $(EQ_HIER) \
+	  --ref $$folder/in/ref.v --boxes $$folder/ref/ref.v.boxes --liberty-cells $(SRAM_MACRO) \
+	  --box-pins $(EQ_BOX_PINS) --output $$folder/in/net.v --boxes-output $$folder/in/units.boxes \
+	  > $$folder/inputs.json; \
+	cp -al $(EQ_STAGES) $$folder/in/stages; \
+	python3 tools/eq_units.py job --output $$folder/job.yaml --top $(TOP) \
+	  --design in/ref.v,in/units.boxes --design in/net.v,in/units.boxes $(EQ_JOB_KEYS) --clock clk \
+	  --reset rst_n=0 --reset-cycles $(EQ_RESET_CYCLES) --hints in/stages
+	@# unit jobs
+	for job in $(filter-out top routed,$(EQ_JOBS)); do \
 	  folder=$(EQ_DIR)/$$job; mkdir -p $$folder/in $$folder/ref; \
-	  boxed=$$(python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --boxed $$job); \
-	  $(GATESYN) ref --top $(TOP) --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) \
-	    $(addprefix -G,$(SYNTH_PARAMS)) -o $$folder/ref/ref.v --findings $$folder/ref.findings \
-	    -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 || { echo "error: gatesyn ref failed for $$job" >&2; exit 1; }; \
-	  if grep -vE '^(box|file|memory|module|wire|x) ' $$folder/ref.findings; then \
+	  set -- $$(python3 tools/eq_units.py unit $(EQ_UNITS_ARGS) --job $$job --netlist $(EQ_HIER) \
+	    --ref $(EQ_DIR)/top/ref/ref.v --boxes $(EQ_DIR)/top/ref/ref.v.boxes --clock-pins $(EQ_BOX_PINS) \
+	    --output $$folder/in/net.v) || { echo "error: no inputs for $$job" >&2; exit 1; }; \
+	  module=$$1; clocked=$$2; shift 2; params="$$*"; \
+	  echo "$$job: $$module, clocked $$clocked, parameters $$params"; \
+	  $(GATESYN) ref --top $$module --blackbox $(SRAM_MACRO) $$params -o $$folder/ref/ref.v \
+	    --findings $$folder/ref.findings -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 \
+	    || { echo "error: gatesyn ref failed for $$job" >&2; exit 1; }; \
+	  if grep -vE $(EQ_FINDINGS_OK) $$folder/ref.findings; then \
 	    echo "error: findings of a kind the job does not handle in $$job" >&2; exit 1; fi; \
-	  mv $$folder/ref/ref.v $$folder/in/ref.v; \
-	  python3 tools/eq_units.py inputs $(EQ_UNITS_ARGS) --job $$job --netlist $(EQ_HIER) \
-	    --ref $$folder/in/ref.v --boxes $$folder/ref/ref.v.boxes --liberty-cells $(SRAM_MACRO) \
-	    --box-pins $(EQ_BOX_PINS) --output $$folder/in/net.v --boxes-output $$folder/in/units.boxes \
-	    > $$folder/inputs.json; \
-	  cp -al $(EQ_STAGES) $$folder/in/stages; \
-	  python3 tools/eq_units.py job --output $$folder/job.yaml --top $(TOP) \
-	    --design in/ref.v,in/units.boxes --design in/net.v,in/units.boxes --liberty $(EQ_LIBS) \
-	    --mode replace --key golden_x=dont_care --key coarse_cells=true --key control_rule=off --clock clk \
-	    --reset rst_n=0 --reset-cycles $(EQ_RESET_CYCLES) \
-	    --hints in/stages --threads $(EQ_THREADS) --wall $(EQ_WALL); \
+	  python3 tools/eq_units.py unit-boxes --boxes $$folder/ref/ref.v.boxes --liberty-cells $(SRAM_MACRO) || exit 1; \
+	  cp $$folder/ref/ref.v $$folder/in/ref.v; \
+	  period=$$([ $$clocked = 1 ] && echo $(EQ_PERIOD) || echo 0); \
+	  EQ_STAGE_PARAMS="$$(echo $$params | sed 's/-G//g')" $(GATESYN) tools/eq_stages.tcl $$folder/in/stages $$module \
+	    $$period $(RTL_F) $(EQ_THREADS) $(EQ_LIBS) > $$folder/stages.log 2>&1 \
+	    || { echo "error: synthesis of the stages failed for $$job" >&2; exit 1; }; \
+	  test -s $$folder/in/stages/ladder.txt || { echo "error: no stages for $$job" >&2; exit 1; }; \
+	  if [ $$clocked = 1 ]; then timing="--clock clk --reset rst_n=0 --reset-cycles $(EQ_RESET_CYCLES)"; else timing=""; fi; \
+	  python3 tools/eq_units.py job --output $$folder/job.yaml --top $$module \
+	    --design in/ref.v --design in/net.v $(EQ_JOB_KEYS) $$timing --hints in/stages; \
 	done
+	@# routed job
 	@mkdir -p $(EQ_DIR)/routed/in
 	cp $(EQ_HIER) $(EQ_DIR)/routed/in/synth.v
 	cp $(EQ_NETLIST) $(EQ_DIR)/routed/in/routed.v
