@@ -124,7 +124,8 @@ or run that covers it. A test marked "planned" does not exist yet.
        section Sign-off layouts). The last routes every net with no DRC violation in
        7.9 GB, and meets setup at both corners, hold at WC, recovery and removal.
        It misses hold at BC on output ends, which the README lists as a known issue.
-     - ``make layout``
+       Its routed netlist passed the eight netlist tests from unknown values.
+     - ``make layout``, ``make gls``
    * - 14
      - A probe invalidates a line one cycle after a younger load read its tags. The
        load is still in its pipe, is not yet performed, and is not flagged. An older
