@@ -120,16 +120,33 @@ each thread or a virtual core writes. It predicts or checks the following.
 
 The L2 model flags as a protocol error: an acquire source reused before the last beat of
 its grant, a second acquire for a line whose acquire is not fully granted, an acquire while
-the line's ReleaseData is pending (unless a probe of that line is in flight), an Upgrade
-for a line granted in E or M, ReleaseData for a line not held in E or M or with a reused
-source, ProbeAckData for a line not held in E or M, a probe answer with no probe
-outstanding or with the wrong param, a second beat out of order, and a GrantAck that
-matches no finished grant by line address or carries another source. It also checks
-that an acquire or release message, once valid, stays unchanged until it is taken, and
-that a probe taken after the line's ReleaseData started is answered with ProbeAck only
-after that ReleaseData completed. The L2 itself never
-probes a line between its grant and the GrantAck, and grants a line again only after that
-GrantAck.
+the line's ReleaseData is pending (also when a probe of that line is in flight), a GetS or
+GetM for a line granted in M with no ReleaseData or probe answer since, a ReleaseData first
+presented while an acquire of its line is presented or not fully granted, an Upgrade for a
+line granted in E or M, ReleaseData for a line not held in E or M or with a reused source,
+ProbeAckData for a line not held in E or M, a probe answer with no probe outstanding or
+with the wrong param, a second beat out of order, and a GrantAck that matches no finished
+grant by line address or carries another source. It also checks that an acquire or release
+message, once valid, stays unchanged until it is taken, and that a probe taken after the
+line's ReleaseData started is answered with ProbeAck only after that ReleaseData completed.
+The L2 itself never probes a line between its grant and the GrantAck, and grants a line
+again only after that GrantAck.
+
+The L1 must not acquire a line while it still owes a release of it, and the L2 model sees
+such an acquire in three ways:
+
+* The line was granted in M (GrantData with M, or Grant for an Upgrade). The L1 gives an M
+  line up only with ReleaseData or a probe answer, so the acquire itself is flagged. A probe
+  answer may reach the L2 after an acquire that the L1 sent later, so this check is skipped
+  while a probe of the line is in flight.
+* The line was granted in E and written since, which the L2 model cannot see. The acquire
+  is flagged only when the ReleaseData is presented before the acquire is fully granted.
+* The MSHR checker asserts that no acquire is presented for a line held by a valid
+  write-back entry, which stops the run in the cycle of the acquire.
+
+``l2_link_checks`` shows that the checks of a second acquire, of an acquire while the
+ReleaseData is pending, of an acquire of a line granted in M and of a ReleaseData behind an
+outstanding acquire fire on faulty sequences and stay quiet on legal ones.
 
 Directed tests can hold a probe or a grant back until a given cycle (``probe_at`` and
 ``grant_not_before`` in the L2 model). The cycle named is the first cycle the message is
@@ -317,6 +334,16 @@ random_a1, random_a2         random traffic as in s1 and s3 with 8% and 12% atom
 amo_refill_drain             48 AMOs to missing lines, each holding its GetM while a store of
                              the other thread to another word of the line commits, the grant
                              released 0 to 11 cycles after the commit, one GetM per line
+l2_link_checks               a spare L2 model driven with fixed link sequences and no block
+                             behind it. A GetS granted and acknowledged, a GetS of a line
+                             dropped clean, and a GetS of a line granted in M after its
+                             ReleaseAck, after ProbeAckData or crossing a probe give no error.
+                             A second acquire while the first waits and one between its grant
+                             beats, a GetS before the ReleaseAck with and without a probe of
+                             the line in flight, a GetS presented before, in the cycle of, or
+                             held back by the L2 across the ReleaseData, and a GetS or GetM of
+                             a line granted or upgraded to M with no ReleaseData must each give
+                             exactly the expected error
 ============================ ===================================================================
 
 Spike replay

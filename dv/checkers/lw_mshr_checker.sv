@@ -2,6 +2,7 @@ module lw_mshr_checker #(
     parameter MSHRS          = 16,
     parameter TARGETS        = 8,
     parameter FILL_BUFFERS   = 4,
+    parameter WBB_ENTRIES    = 8,
     parameter LQ_IDX_W       = 5,
     parameter MSHR_IDX_W     = 4,
     parameter ROB_W          = 8,
@@ -37,6 +38,10 @@ module lw_mshr_checker #(
     input logic [FILL_BUFFERS*LINE_W-1:0] fb_line,
     input logic [                    3:0] mshr_floor,
     input logic [   2*(MSHR_IDX_W+1)-1:0] occ,
+    input logic                           acq_valid,
+    input logic [               PA_W-1:0] acq_addr,
+    input logic [        WBB_ENTRIES-1:0] wbb_valid,
+    input logic [ WBB_ENTRIES*LINE_W-1:0] wbb_line,
     input logic                           gnt_valid,
     input logic                           gnt_ready,
     input logic                           inst_valid,
@@ -269,6 +274,19 @@ module lw_mshr_checker #(
         floor_check[p] |=> rsp_kind_s4[p*2+:2] != MK_REFUSED)
     else $error("lw_mshr: port %0d refused below its floor", p);
   end
+
+  // ACQUIRE AGAINST THE WRITE-BACK BUFFER
+  logic acq_in_wbb;
+
+  always_comb begin
+    acq_in_wbb = 1'b0;
+    for (int w = 0; w < WBB_ENTRIES; w++)
+      if (wbb_valid[w] && wbb_line[w*LINE_W+:LINE_W] == acq_addr[PA_W-1:6]) acq_in_wbb = 1'b1;
+  end
+
+  a_acq_not_in_wbb :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_valid |-> !acq_in_wbb)
+  else $error("lw_mshr: acquire for line %h while a write-back entry holds it", $sampled(acq_addr[PA_W-1:6]));
 
   // GRANT BEATS SUNK
   int gnt_wait;
@@ -627,6 +645,7 @@ bind lw_mshr lw_mshr_checker #(
     .MSHRS       (MSHRS),
     .TARGETS     (TARGETS),
     .FILL_BUFFERS(FILL_BUFFERS),
+    .WBB_ENTRIES (WBB_ENTRIES),
     .LQ_IDX_W    (LQ_IDX_W),
     .MSHR_IDX_W  (MSHR_IDX_W),
     .ROB_W       (ROB_W),
@@ -658,6 +677,10 @@ bind lw_mshr lw_mshr_checker #(
     .fb_line      (fb_line),
     .mshr_floor   (mshr_floor),
     .occ          (occ),
+    .acq_valid    (acq_valid),
+    .acq_addr     (acq_addr),
+    .wbb_valid    (wbb_valid),
+    .wbb_line     (wbb_line),
     .gnt_valid    (gnt_valid),
     .gnt_ready    (gnt_ready),
     .inst_valid   (inst_valid),

@@ -613,6 +613,7 @@ class tb_l2;
   bit rel_pending[longint unsigned];  // ReleaseData seen and not yet acknowledged
   bit rel_started[longint unsigned];
   bit rel_noted[longint unsigned];    // ReleaseData passed to the model as an eviction
+  bit held_in_m[longint unsigned];    // granted in M, no ReleaseData or probe answer since
   int rack_src[$];
   int rack_due[$];
   bit rel_src_busy[int];
@@ -682,6 +683,7 @@ class tb_l2;
     rel_pending.delete();
     rel_started.delete();
     rel_noted.delete();
+    held_in_m.delete();
     hold_since = -1;
     rack_src.delete();
     rack_due.delete();
@@ -734,6 +736,13 @@ class tb_l2;
     return null;
   endfunction
 
+  // An acquire of the line is presented, or taken and not yet fully granted.
+  function bit acq_open(longint unsigned line);
+    if (s_acq_valid && (s_acq_addr >> 6) == line) return 1;
+    foreach (acqs[i]) if (acqs[i].line == line && acqs[i].state != 2) return 1;
+    return 0;
+  endfunction
+
   function tb_acq ack_owed(longint unsigned line);
     foreach (acqs[i]) if (acqs[i].line == line && acqs[i].state == 2) return acqs[i];
     return null;
@@ -759,7 +768,15 @@ class tb_l2;
     if (line == trace_line || trace_line == 0) $display("L2 trace %0d line %h: %s dir %0d", cycle, line << 6, msg, get_dir(line));
   endfunction
 
+  // The link self-check presents faulty sequences on purpose and reads the errors back.
+  bit keep_errors = 0;
+  string errors[$];
+
   function void protocol(string msg);
+    if (keep_errors) begin
+      errors.push_back(msg);
+      return;
+    end
     $fatal(1, "L2 link protocol: %s (cycle %0d)", msg, cycle);
   endfunction
 
@@ -828,10 +845,14 @@ class tb_l2;
     if (s_acq_valid && d_acq_ready) accept_acquire();
 
     // release channel
+    // The L1 owed this release when it acquired the line, although it had not yet sent it.
+    if (s_rel_valid && s_rel_op == LW_REL_DATA && !rel_pending.exists(s_rel_addr >> 6) && acq_open(s_rel_addr >> 6))
+      protocol($sformatf("ReleaseData for line %h presented while an acquire of the line is outstanding", s_rel_addr));
     if (s_rel_valid && s_rel_ready) take_release();
     if (s_rel_valid && s_rel_op == LW_REL_DATA) begin
       m.line_lost(s_rel_addr >> 6, cycle, cycle, $sformatf("ReleaseData presented in cycle %0d", cycle), SC_EVICTION);
       if (dirty_known.exists(s_rel_addr >> 6)) dirty_known.delete(s_rel_addr >> 6);
+      if (held_in_m.exists(s_rel_addr >> 6)) held_in_m.delete(s_rel_addr >> 6);
       if (!rel_pending.exists(s_rel_addr >> 6)) trace(s_rel_addr >> 6, $sformatf("ReleaseData presented, source %0d", s_rel_source));
       if (!rel_noted.exists(s_rel_addr >> 6)) begin
         rel_noted[s_rel_addr >> 6] = 1;
@@ -880,9 +901,12 @@ class tb_l2;
                          acq_by_src(s_acq_source).state, acq_by_src(s_acq_source).accept_cycle));
     foreach (acqs[i])
       if (acqs[i].line == line && acqs[i].state != 2) protocol($sformatf("second acquire for line %h", line << 6));
-    // A probe answer still on its way may already have given the line up, so crossings are legal.
-    if (rel_pending.exists(line) && probe_out_line(line) == null)
+    // A started ReleaseData is completed and acknowledged even when a probe crosses it.
+    if (rel_pending.exists(line))
       protocol($sformatf("acquire for line %h while its release is pending", line << 6));
+    // An M line leaves only by ReleaseData or a probe answer, and the answer may still be on its way.
+    if (s_acq_op != LW_ACQ_UPGRADE && held_in_m.exists(line) && probe_out_line(line) == null)
+      protocol($sformatf("acquire for line %h granted in M with no ReleaseData", line << 6));
     d = get_dir(line);
     // A line acquired from I that the directory still gives to this L1 was dropped silently.
     if (s_acq_op != LW_ACQ_UPGRADE && d != 0)
@@ -978,6 +1002,7 @@ class tb_l2;
       if (rel_pending.exists(line) && !(rx_busy && rx_line == line)) rel_pending.delete(line);
     end
     if (dd != 0) dir[line] = (param == 1) ? 1 : 0;
+    if (held_in_m.exists(line)) held_in_m.delete(line);
     p.answer_op = op; p.answer_param = param; p.answer_cycle = cycle;
     m.line_lost(line, p.sent_cycle, cycle, $sformatf("probe sent in cycle %0d and answered in cycle %0d", p.sent_cycle, cycle), SC_PROBE);
     if (dirty_known.exists(line)) dirty_known.delete(line);
@@ -1006,6 +1031,7 @@ class tb_l2;
       g_acq.state = 2;
       dir[g_acq.line] = 2;
       dirty_known[g_acq.line] = 1;
+      held_in_m[g_acq.line] = 1;
       g_busy = 0;
       return;
     end
@@ -1025,8 +1051,13 @@ class tb_l2;
       g_acq.last_beat_cycle = cycle;
       dir[g_acq.line] = (g_acq.param == 1) ? 1 : 2;
       granted_ever[g_acq.line] = 1;
-      if (g_acq.param == 3) dirty_known[g_acq.line] = 1;
-      else if (dirty_known.exists(g_acq.line)) dirty_known.delete(g_acq.line);
+      if (g_acq.param == 3) begin
+        dirty_known[g_acq.line] = 1;
+        held_in_m[g_acq.line] = 1;
+      end else begin
+        if (dirty_known.exists(g_acq.line)) dirty_known.delete(g_acq.line);
+        if (held_in_m.exists(g_acq.line)) held_in_m.delete(g_acq.line);
+      end
       g_busy = 0;
     end else begin
       g_beat = !g_beat;

@@ -946,6 +946,7 @@ module tb_top;
   `include "tb_tests_points.svh"
   `include "tb_tests_order.svh"
   `include "tb_tests_mutants.svh"
+  `include "tb_tests_link.svh"
 
   // TEST SELECTION
   initial begin
@@ -971,6 +972,7 @@ module tb_top;
     reset_block(6);
     run_order_test(test_name, found);
     if (!found) run_mutant_test(test_name, found);
+    if (!found) run_link_test(test_name, found);
     if (!found) run_test(test_name);
     $display("PASS %s", test_name);
     $finish;
