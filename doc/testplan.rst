@@ -148,6 +148,43 @@ such an acquire in three ways:
 ReleaseData is pending, of an acquire of a line granted in M and of a ReleaseData behind an
 outstanding acquire fire on faulty sequences and stay quiet on legal ones.
 
+These checks were also run against deliberate test bugs, each applied to a copy and never
+committed. The first is in the RTL: an MSHR sends its acquire while a write-back entry
+holds its line. The second adds to it, in the testbench, the removal of the check of an
+acquire while the ReleaseData is pending, so that the checks behind it are reached.
+"Paused" runs add ``+design_asserts_off``, and seed k of a test listed with ``+seed=B``
+is B * 1000 + k for both generators, as in ``make regress``.
+
+============================ ========================================= ====================
+Deliberate test bug          Test                                      Failure seen
+============================ ========================================= ====================
+acquire while a write-back   ``evict_writeback``,                      ``a_acq_not_in_wbb``
+entry holds the line         ``same_set_double_miss``, ``random_s1``,
+                             ``random_s3``
+                             the same four and ``random_s2``,          acquire while the
+                             ``random_s4``, paused                     release is pending
+                             ``random_s1`` seed 2, paused              ReleaseData behind
+                                                                       an outstanding
+                                                                       acquire
+                             ``random_s1`` seeds 1 and 3 to 12,        acquire while the
+                             ``random_s3`` seeds 1 to 12, paused       release is pending
+and the pending-release      ``same_set_double_miss``, ``random_s1``,  acquire of a line
+check removed                ``random_s3``, ``random_s1`` seeds 10     granted in M with no
+                             and 12, ``random_s3`` seeds 1 to 8 and    ReleaseData
+                             10 to 12, paused
+                             ``random_s1`` seeds 2, 4, 5, 7, 8, 9      ReleaseData behind
+                             and 11, ``random_s3`` seed 9, paused      an outstanding
+                                                                       acquire
+============================ ========================================= ====================
+
+With the first bug, ``dropped_release_pending_miss``, ``probe_cross_release``,
+``victim_pending_store``, ``victim_takes_upgrade_way``, ``sc_fail_evict``,
+``lrsc_evict_refill``, ``order_evict`` and ``spike_workset`` passed, so none of them
+catches that bug on its listed seed. With the second, ``evict_writeback``
+and ``random_s1`` seeds 1, 3 and 6 passed paused, so the load values and the final image
+did not show the bug there. No run was shown to reach the check of an acquire before a
+ReleaseAck with a probe of the line in flight, which only ``l2_link_checks`` shows failing.
+
 Directed tests can hold a probe or a grant back until a given cycle (``probe_at`` and
 ``grant_not_before`` in the L2 model). The cycle named is the first cycle the message is
 presented on the pins. Back-pressure from the block can still delay the transfer, so the
