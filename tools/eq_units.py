@@ -351,7 +351,8 @@ def command_unit(args):
 # A unit job takes its macros from their Liberty files, and every other module of the unit
 # is built in its netlist, so the reference may hold no other box.
 def command_unit_boxes(args):
-    names = re.findall(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)", strip_comments(read_text(args.boxes)), re.M)
+    names = [match.group(1) for match in map(MODULE_START.match, strip_comments(read_text(args.boxes)).splitlines())
+             if match]
     others = [name for name in names if name.lstrip("\\") not in args.liberty_cells]
     if others:
         raise UnitError(f"{args.boxes}: boxes other than macros: {' '.join(others)}")

@@ -226,10 +226,10 @@ eqcheck-inputs:
 	@# unit jobs
 	for job in $(filter-out top routed,$(EQ_JOBS)); do \
 	  folder=$(EQ_DIR)/$$job; mkdir -p $$folder/in $$folder/ref; \
-	  set -- $$(python3 tools/eq_units.py unit $(EQ_UNITS_ARGS) --job $$job --netlist $(EQ_HIER) \
+	  unit=$$(python3 tools/eq_units.py unit $(EQ_UNITS_ARGS) --job $$job --netlist $(EQ_HIER) \
 	    --ref $(EQ_DIR)/top/ref/ref.v --boxes $(EQ_DIR)/top/ref/ref.v.boxes --clock-pins $(EQ_BOX_PINS) \
 	    --output $$folder/in/net.v) || { echo "error: no inputs for $$job" >&2; exit 1; }; \
-	  module=$$1; clocked=$$2; shift 2; params="$$*"; \
+	  set -- $$unit; module=$$1; clocked=$$2; shift 2; params="$$*"; \
 	  echo "$$job: $$module, clocked $$clocked, parameters $$params"; \
 	  $(GATESYN) ref --top $$module --blackbox $(SRAM_MACRO) $$params -o $$folder/ref/ref.v \
 	    --findings $$folder/ref.findings -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 \
