@@ -91,6 +91,19 @@ def plan_jobs(units, always_in):
     return jobs
 
 
+def command_units(args):
+    units = rtl_units(args.list, args.top)
+    if args.modules:
+        names = unit_modules(units)
+    elif args.jobs:
+        names = [job for job, _ in plan_jobs(units, args.always_in)]
+    else:
+        plan_jobs(units, args.always_in)
+        names = [module for module in unit_modules(units) if module not in args.always_in]
+    print(" ".join(names))
+    return 0
+
+
 # NETLIST MODULES
 MODULE_START = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)")
 INSTANCE = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)(\s+)(\\\S+|[A-Za-z_][\w$]*)(\s*\()")
@@ -189,14 +202,18 @@ def ref_boxes(path, top):
     return boxes
 
 
-# INPUTS OF ONE JOB
+def write_netlist(path, header, top_lines, bodies):
+    with open(path, "w") as out:
+        out.writelines(header)
+        out.writelines(top_lines)
+        for lines in bodies:
+            out.writelines(lines)
+
+
+# INPUTS OF THE TOP JOB
 def command_inputs(args):
     units = rtl_units(args.list, args.top)
-    jobs = dict(plan_jobs(units, args.always_in))
-    if args.job not in jobs:
-        raise UnitError(f"no job {args.job}")
-    if args.job != TOP_JOB:
-        raise UnitError(f"{args.job} is a unit job, which the command unit writes")
+    plan_jobs(units, args.always_in)
     proved = set(args.always_in)
     boxed = {instance: module for module, instance in units if module not in proved}
 
@@ -219,18 +236,8 @@ def command_inputs(args):
     if renamed != set(boxed):
         raise UnitError(f"the netlist's top lacks the boxed units {', '.join(sorted(set(boxed) - renamed))}")
 
-    kept = []
-    for instance, module in placed.items():
-        if instance not in boxed:
-            for name in reachable(module, modules):
-                if name not in kept:
-                    kept.append(name)
-    with open(args.output, "w") as out:
-        out.writelines(header)
-        out.writelines(top_lines)
-        for name in order:
-            if name in kept:
-                out.writelines(modules[name])
+    kept = {name for instance, module in placed.items() if instance not in boxed for name in reachable(module, modules)}
+    write_netlist(args.output, header, top_lines, [modules[name] for name in order if name in kept])
 
     # The macro comes from its Liberty file, which a box of the same name would shadow.
     box_header, box_modules, box_order = split_modules(args.boxes)
@@ -267,7 +274,7 @@ def command_inputs(args):
     for pin in args.box_pins:
         if boxed and not any(control.endswith(f"/{pin}") for control in controls):
             raise UnitError(f"{args.boxes}: no box has an input {pin}")
-    print(json.dumps({"job": args.job, "proved": sorted(proved), "boxed": sorted(boxed),
+    print(json.dumps({"job": TOP_JOB, "proved": sorted(proved), "boxed": sorted(boxed),
                       "controls": sorted(set(controls))}))
     return 0
 
@@ -322,22 +329,16 @@ def command_unit(args):
     placed = top_units(modules, args.top, units)
     built = placed[args.job]
     kept = reachable(built, modules)
-    clash = [name for name in kept if name == module and name != built]
-    if clash:
+    if module in kept and module != built:
         raise UnitError(f"{args.netlist}: {module} lies below {built}")
-    with open(args.output, "w") as out:
-        out.writelines(header)
-        for name in order:
-            if name not in kept:
-                continue
-            lines = list(modules[name])
-            if name == built and built != module:
-                for number, line in enumerate(lines):
-                    match = MODULE_START.match(line)
-                    if match:
-                        lines[number] = line[:match.start(1)] + module + line[match.end(1):]
-                        break
-            out.writelines(lines)
+    lines = list(modules[built])
+    for number, line in enumerate(lines):
+        match = MODULE_START.match(line)
+        if match:
+            lines[number] = line[:match.start(1)] + module + line[match.end(1):]
+            break
+    bodies = [lines if name == built else modules[name] for name in order if name in kept]
+    write_netlist(args.output, header, [], bodies)
 
     # A unit without registers has no clock and no reset.
     declared = {name for _, _, name in ports(modules[built])}
@@ -485,16 +486,16 @@ def main():
         command.add_argument("--top", required=True)
         command.add_argument("--always-in", nargs="*", default=[])
 
-    units = commands.add_parser("units", help="list the top's unit instances as module and instance")
+    units = commands.add_parser("units", help="list the top's unit modules or the jobs, on one line")
     design_options(units)
-    units.add_argument("--modules", action="store_true", help="the unit modules alone, on one line")
-    units.add_argument("--jobs", action="store_true", help="the job names, on one line")
-    units.add_argument("--boxed", metavar="JOB", help="the unit modules that this job boxes, on one line")
+    listed = units.add_mutually_exclusive_group(required=True)
+    listed.add_argument("--modules", action="store_true", help="every unit module")
+    listed.add_argument("--jobs", action="store_true", help="the job names")
+    listed.add_argument("--boxed", action="store_true", help="the unit modules that the top job boxes")
     units.set_defaults(run=command_units)
 
-    inputs = commands.add_parser("inputs", help="write the netlist and boxes of one unit job")
+    inputs = commands.add_parser("inputs", help="write the netlist and boxes of the top job")
     design_options(inputs)
-    inputs.add_argument("--job", required=True)
     inputs.add_argument("--netlist", required=True, help="the hierarchical netlist")
     inputs.add_argument("--ref", required=True, help="the reference, for its box names")
     inputs.add_argument("--boxes", required=True, help="the reference's box file")
@@ -552,24 +553,6 @@ def main():
     except UnitError as error:
         print(f"error: {error}", file=sys.stderr)
         return 2
-
-
-def command_units(args):
-    units = rtl_units(args.list, args.top)
-    if args.boxed:
-        jobs = dict(plan_jobs(units, args.always_in))
-        if args.boxed not in jobs:
-            raise UnitError(f"no job {args.boxed}")
-        proved = set(args.always_in) if args.boxed == TOP_JOB else set(jobs[args.boxed])
-        print(" ".join(module for module in unit_modules(units) if module not in proved))
-    elif args.jobs:
-        print(" ".join(job for job, _ in plan_jobs(units, args.always_in)))
-    elif args.modules:
-        print(" ".join(unit_modules(units)))
-    else:
-        for module, instance in units:
-            print(module, instance)
-    return 0
 
 
 if __name__ == "__main__":

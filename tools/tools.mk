@@ -209,13 +209,13 @@ eqcheck-inputs:
 	rm -rf $(addprefix $(EQ_DIR)/,$(EQ_JOBS)) $(EQ_DIR)/results.txt
 	@# top job
 	folder=$(EQ_DIR)/top; mkdir -p $$folder/in $$folder/ref; \
-	boxed=$$(python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --boxed top); \
+	boxed=$$(python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --boxed); \
 	$(GATESYN) ref --top $(TOP) --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) --boxes-by-parameters \
 	  $(addprefix -G,$(SYNTH_PARAMS)) -o $$folder/ref/ref.v --findings $$folder/ref.findings \
 	  -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 || { echo "error: gatesyn ref failed for top" >&2; exit 1; }; \
 	if grep -vE $(EQ_FINDINGS_OK) $$folder/ref.findings; then echo "error: findings of a kind the job does not handle in top" >&2; exit 1; fi; \
 	cp $$folder/ref/ref.v $$folder/in/ref.v; \
-	python3 tools/eq_units.py inputs $(EQ_UNITS_ARGS) --job top --netlist $(EQ_HIER) \
+	python3 tools/eq_units.py inputs $(EQ_UNITS_ARGS) --netlist $(EQ_HIER) \
 	  --ref $$folder/in/ref.v --boxes $$folder/ref/ref.v.boxes --liberty-cells $(SRAM_MACRO) \
 	  --box-pins $(EQ_BOX_PINS) --output $$folder/in/net.v --boxes-output $$folder/in/units.boxes \
 	  > $$folder/inputs.json; \
