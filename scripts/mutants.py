@@ -18,7 +18,7 @@ TABLE = pathlib.Path("dv/mutants/table.tsv")
 RESOLVED = pathlib.Path("dv/mutants/resolved.tsv")
 MAX_WAIVED = 2
 KILL_SHARE = 0.9
-PROOF_TIMEOUT = int(os.environ.get("PROOF_TIMEOUT", "1200"))
+PROOF_TIMEOUT = 1200
 WORK = pathlib.Path("build/mutants")
 TIMES = WORK / "times.tsv"
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that make mutants applies to a copy of the\n"
@@ -74,7 +74,7 @@ OPERATORS = [
 ]
 
 
-def expression_span(text, kind):
+def expression_span(text):
     condition = CONDITION.match(text)
     if condition:
         start = condition.end()
@@ -110,7 +110,7 @@ def classify(text):
     # Reset branches are left out, because every test fails on them at once.
     if SKIP.match(text) or not text.strip() or "rst_n" in text:
         return None
-    span = expression_span(text, None)
+    span = expression_span(text)
     if CONDITION.match(text):
         return "handshake" if span and words(text[span[0]:span[1]]) & HANDSHAKE_WORDS else "control"
     assign = ASSIGN.match(text)
@@ -178,7 +178,7 @@ def connection_mutations(text, number, lines, key):
 
 
 def mutations(text, kind):
-    span = expression_span(text, kind)
+    span = expression_span(text)
     if not span:
         return []
     start, end = span
@@ -282,10 +282,16 @@ def changed_lines(path, revision):
     return numbers
 
 
+def shuffled(source, items, count):
+    picked = subprocess.run(["shuf", f"--random-source={source}", "-n", str(count)], input="\n".join(items) + "\n",
+                            capture_output=True, text=True, check=True).stdout
+    return [line for line in picked.split("\n") if line]
+
+
 def draw(options):
-    # Every file of the named units is brought to at least --per-kind rows of each kind.
-    # Lines are drawn with shuf from the fixed random source, so the same table and tree
-    # give the same draw.
+    # Every file of the named units is brought to at least one row of each kind. Lines are
+    # drawn with shuf from the fixed random source, so the same table and tree give the
+    # same draw.
     WORK.mkdir(parents=True, exist_ok=True)
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
@@ -296,6 +302,7 @@ def draw(options):
     for unit in options.units:
         name, _, test = unit.partition(":")
         for path in rtl_files(name):
+            picks = []
             pool = pools(path, taken)
             changed = changed_lines(path, options.changed) if options.changed else None
             if changed is not None:
@@ -303,40 +310,30 @@ def draw(options):
                     continue
                 pool = {kind: [number for number in numbers if number in changed] for kind, numbers in pool.items()}
             for kind in KINDS:
-                have = sum(1 for row in rows if row["file"] == str(path) and row["kind"] == kind
-                           and (changed is None or int(row["line"]) in changed))
-                need = options.per_kind - have
-                if need <= 0:
+                if any(row["file"] == str(path) and row["kind"] == kind
+                       and (changed is None or int(row["line"]) in changed) for row in rows):
                     continue
-                if len(pool[kind]) < need:
-                    print(f"warning: {path} has {len(pool[kind])} {kind} lines for {need} rows")
-                    need = len(pool[kind])
-                if not need:
+                if not pool[kind]:
+                    print(f"warning: {path} has no {kind} lines for a row")
                     continue
-                picked = subprocess.run(["shuf", f"--random-source={source}", "-n", str(need)],
-                                        input="\n".join(map(str, pool[kind])) + "\n", capture_output=True,
-                                        text=True, check=True).stdout.split()
-                for number in map(int, picked):
-                    add(rows, path, number, kind, next_id, test or f"tb_{name}")
-                    taken.add((str(path), str(number)))
-                    next_id += 1
-                    added += 1
+                picks += [(number, kind) for number in shuffled(source, map(str, pool[kind]), 1)]
 
             # A file short of a kind still gets three rows, drawn from its other lines.
-            total = sum(1 for row in rows if row["file"] == str(path))
+            total = sum(1 for row in rows if row["file"] == str(path)) + len(picks)
             if total < 3 and changed is None:
+                taken |= {(str(path), number) for number, _ in picks}
                 pool = pools(path, taken)
                 lines = [f"{number}\t{kind}" for kind in KINDS for number in pool[kind]]
-                picked = subprocess.run(["shuf", f"--random-source={source}", "-n", str(3 - total)],
-                                        input="\n".join(lines) + "\n", capture_output=True, text=True,
-                                        check=True).stdout.split("\n")
-                for number, kind in (line.split("\t") for line in picked if line):
-                    add(rows, path, int(number), kind, next_id, test or f"tb_{name}")
-                    taken.add((str(path), number))
-                    next_id += 1
-                    added += 1
+                picks += [tuple(line.split("\t")) for line in shuffled(source, lines, 3 - total)]
+
+            for number, kind in picks:
+                add(rows, path, int(number), kind, next_id, test or f"tb_{name}")
+                taken.add((str(path), number))
+                next_id += 1
+                added += 1
     write_table(rows)
     print(f"{added} rows added, {len(rows)} in {TABLE}")
+    return 0
 
 
 def count(options):
@@ -402,7 +399,9 @@ def locate(row, lines):
     return index
 
 
-def apply(row, folder):
+def mutated_copy(row, folder):
+    # A copy of the tree with the row applied, or False when the row's line is gone.
+    copy_tree(folder)
     path = folder / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = locate(row, lines)
@@ -465,6 +464,11 @@ def read_sides(folder, proof, scope, steps):
     return None
 
 
+def both_sides(top):
+    return (f"read_rtlil gold.il\ndesign -stash gold\nread_rtlil gate.il\ndesign -stash gate\n"
+            f"design -copy-from gold -as gold {top}\ndesign -copy-from gate -as gate {top}\n")
+
+
 def prove_equivalent(folder, scope, nomatch):
     # Yosys's equivalence commands pair the nets of equal name on both sides and prove each
     # pair with SAT over five cycles.
@@ -488,11 +492,8 @@ def prove_equivalent(folder, scope, nomatch):
     # outputs, so the unchanged logic is shared by both sides and its pairs hold at once.
     # equiv_simple proves most of the other pairs from their input cones. equiv_induct takes
     # the rest, each pair on the assumption that all pairs held in the cycles before.
-    state = yosys(proof, "equiv",
-                  f"read_rtlil gold.il\ndesign -stash gold\nread_rtlil gate.il\ndesign -stash gate\n"
-                  f"design -copy-from gold -as gold {top}\ndesign -copy-from gate -as gate {top}\n"
-                  f"equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct\nequiv_simple -seq 5\n"
-                  f"equiv_induct -seq 5\nequiv_status -assert\n")
+    state = yosys(proof, "equiv", both_sides(top) + "equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct\n"
+                                                    "equiv_simple -seq 5\nequiv_induct -seq 5\nequiv_status -assert\n")
     if state == "timeout":
         return "not proved equivalent (time-out)"
     return "equivalent" if state == 0 and proved(proof / "equiv.log") else "not proved equivalent"
@@ -520,11 +521,9 @@ def prove_sequential(folder, scope, nomatch):
     # MITER
     # The miter's one output is high in a cycle in which any output pair differs. Registers
     # that both sides hold alike are merged by opt, which leaves the changed logic to ABC.
-    state = yosys(proof, "miter",
-                  f"read_rtlil gold.il\ndesign -stash gold\nread_rtlil gate.il\ndesign -stash gate\n"
-                  f"design -copy-from gold -as gold {top}\ndesign -copy-from gate -as gate {top}\n"
-                  f"miter -equiv -flatten gold gate miter\nhierarchy -top miter\ntechmap\nopt -fast\n"
-                  f"dffunmap\nsetundef -zero -init\naigmap\nwrite_aiger miter.aig\n")
+    state = yosys(proof, "miter", both_sides(top) + "miter -equiv -flatten gold gate miter\nhierarchy -top miter\n"
+                                                    "techmap\nopt -fast\ndffunmap\nsetundef -zero -init\naigmap\n"
+                                                    "write_aiger miter.aig\n")
     if state == "timeout":
         return "not proved equivalent (time-out building the miter)"
     header = (proof / "miter.aig").read_bytes().split(b"\n", 1)[0].split() if state == 0 else []
@@ -560,8 +559,7 @@ def proved(log):
 
 def mutant(row, resolved, top_level):
     folder = WORK / row["id"]
-    copy_tree(folder)
-    if not apply(row, folder):
+    if not mutated_copy(row, folder):
         return "gone", ""
     state, log = run_tests(folder, [row["test"]])[row["test"]]
     return judge(row, state, log, resolved, top_level)
@@ -586,8 +584,7 @@ def judge(row, state, log, resolved, top_level):
 
 def prove_row(row, scope, prover, nomatch):
     folder = WORK / row["id"] / "proof"
-    copy_tree(folder)
-    if not apply(row, folder):
+    if not mutated_copy(row, folder):
         return "gone"
     if prover not in PROVERS:
         return f"not proved equivalent (no prover {prover})"
@@ -624,8 +621,7 @@ def killer(log):
 def hunt_row(row, tests):
     # One top-level build, then each test in turn until one fails.
     folder = WORK / "hunt" / row["id"]
-    copy_tree(folder)
-    if not apply(row, folder):
+    if not mutated_copy(row, folder):
         return "gone", "", ""
     arguments = read_list(pathlib.Path("dv/tests/list.txt"))
     for number, test in enumerate(tests):
@@ -720,10 +716,10 @@ def shared_form(rows, lines, index):
     if CONDITION.match(old):
         if old.lstrip().startswith("case"):
             return None, "case select"
-        start, end = expression_span(old, None)
+        start, end = expression_span(old)
         arms = []
         for row, new in news:
-            span = expression_span(indent + new, None)
+            span = expression_span(indent + new)
             new = indent + new
             if not span or new[:span[0]] != old[:start] or new[span[1]:] != old[end:]:
                 return None, "change outside the condition"
@@ -1029,32 +1025,26 @@ def run(options):
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
-    draw_command = commands.add_parser("draw")
-    draw_command.add_argument("--per-kind", type=int, default=1)
+    draw_command = commands.add_parser("draw", help="add rows until every file has one of each kind")
     draw_command.add_argument("--changed", metavar="REV", help="draw only on lines changed since the revision")
     draw_command.add_argument("units", nargs="+", help="unit folder or top file under rtl/, optionally unit:test")
-    commands.add_parser("count")
+    draw_command.set_defaults(handler=draw)
+    commands.add_parser("count", help="rows of each file by kind").set_defaults(handler=count)
     hunt_command = commands.add_parser("hunt", help="find the first of the tests that kills each row")
     hunt_command.add_argument("ids", nargs="+")
     hunt_command.add_argument("--tests", nargs="+", required=True)
+    hunt_command.set_defaults(handler=hunt)
     prove_command = commands.add_parser("prove", help="prove one row on a copy, outside the run")
     prove_command.add_argument("id")
     prove_command.add_argument("--scope", help="unit folders:module, else the row's resolved scope")
     prove_command.add_argument("--prover", choices=sorted(PROVERS), help="else the row's resolved prover")
-    run_command = commands.add_parser("run")
+    prove_command.set_defaults(handler=prove)
+    run_command = commands.add_parser("run", help="run the rows, or the rows named, and judge them")
     run_command.add_argument("--alone", action="store_true", help="build each row in a copy of its own")
     run_command.add_argument("ids", nargs="*")
+    run_command.set_defaults(handler=run)
     options = parser.parse_args()
-    if options.command == "draw":
-        draw(options)
-        return 0
-    if options.command == "count":
-        return count(options)
-    if options.command == "hunt":
-        return hunt(options)
-    if options.command == "prove":
-        return prove(options)
-    return run(options)
+    return options.handler(options)
 
 
 if __name__ == "__main__":
