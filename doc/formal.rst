@@ -311,11 +311,11 @@ In the unit testbenches of the LSQ and the load pipe the scoreboard stops the ru
 same cycle, before the twin reports, so those faults were run in top-level tests.
 ``a_floor`` was in the checker before the twins and was not run against a fault here.
 
-The twins pass in every test of ``make test`` with Verilator. In the four-state simulator
-(``make test SIM=poppy``) no twin failed in ``hit_latency``, ``miss_refill``,
-``flush_inflight``, ``fwd_full_partial_none``, ``coalesce``, ``amo_all``, ``random_s1`` and
-``store_miss_getm``. The last five of these fail there on ``a_write_under_pin`` of the CSB
-checker, which fails in the same cycles without the twins and passes with Verilator.
+The twins pass in every test of ``make test`` with Verilator. In the four-state simulator no
+twin failed in ``hit_latency``, ``miss_refill``, ``flush_inflight``, ``fwd_full_partial_none``,
+``coalesce``, ``amo_all``, ``random_s1`` and ``store_miss_getm``. The last five of these fail
+there on ``a_write_under_pin`` of the CSB checker, which fails in the same cycles without the
+twins and passes with Verilator.
 
 Deliberate test bugs
 --------------------

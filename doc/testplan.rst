@@ -1007,7 +1007,8 @@ run without a coverage file. The figures are counted as follows:
   ``__vlAnonCG_`` prefix that Verilator gives it.
 
 ``make test TESTS=...`` prints the table for the runs it made but judges neither the targets
-nor the ``*`` points. ``make test SIM=poppy`` and ``make mutants`` build without coverage.
+nor the ``*`` points. ``make test`` on the four-state simulator and ``make mutants`` build without
+coverage.
 
 Points that cannot be reached at the default parameters are listed in
 ``dv/coverage/exclusions.txt``, one per line with the file, line, arm and reason. The list
@@ -1186,7 +1187,17 @@ The reset synchronizer and the SRAM wrapper are exempt. Lines are drawn with ``s
 random source made from a fixed seed, and the fault of a line is taken from a fixed operator
 list by the row number, so the same table and tree give the same draw. A later draw only adds
 rows. A row leaves the table only when it does not build or its line is gone, and a row whose
-line has moved is applied at the one line with the same text.
+line has moved is applied at the one line with the same text. A file left with fewer than three
+rows is made up to three from its other lines.
+
+``scripts/mutants.py count`` prints the rows of each file by kind and exits 1 when a file has
+no row of a kind it has lines of, or fewer than three rows. On the table as it stands it exits
+1 for three files, and no draw has yet made them up:
+
+* ``lw_mshr.v`` holds two rows and no handshake row, since its handshake row ``m100`` left the
+  table.
+* ``lw_dtlb_page_eq.v`` holds two rows and ``lw_dtlb_sum_eq.v`` one. Both were drawn with
+  ``--changed``, which adds no third row.
 
 The operators swap ``==`` and ``!=``, ``<`` and ``<=``, ``>`` and ``>=``, ``&&`` and ``||``, or
 ``&`` and ``|``, turn ``^`` into ``|``, turn ``+`` into ``-`` or a step of one into the opposite
