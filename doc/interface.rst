@@ -596,8 +596,19 @@ serializes requests per line.
   in I to write it. GrantData answers with M. Upgrade asks for M on a line held in S.
   Grant (no data) answers it, or GrantData with M when the L2 has meanwhile taken the
   S copy away with a probe.
-* GrantData is two beats, the critical beat (named by ``acq_addr[5]``) first. The two
-  beats of one grant are consecutive on the channel.
+* GrantData is two beats, the critical beat (named by ``acq_addr[5]``) first. No other
+  message comes between the two beats of one grant on the channel, but cycles may
+  separate them. The L2 may drop ``gnt_valid`` between the beats, and the L1 holds
+  ``gnt_ready`` low for the second beat while the first beat waits in the holding
+  register.
+* ``gnt_ready`` is a function of the L1's registered state. It depends on no grant field
+  and not on ``gnt_valid`` of the same cycle. A message taken while a fill buffer is free
+  or the second beat of a GrantData is due is handled in the cycle it is taken. Any other
+  message taken goes into the grant holding register. A held ReleaseAck or unexpected
+  message is handled in the next cycle, and ``gnt_ready`` stays high in that cycle. A
+  held GrantData beat or Grant is handled in the first cycle with a fill buffer free,
+  and ``gnt_ready`` is low while it waits. A held message delays only the messages
+  behind it on the channel.
 * The L1 answers every grant with one GrantAck carrying the line address and the
   source. The L2 sends no probe for that line to this L1 between the grant and its
   GrantAck. The L2 must match a GrantAck by its line address, because the MSHR, and
@@ -647,9 +658,10 @@ Where requests meet
 
 * Two loads to one line in one cycle that both miss make one MSHR with two targets.
 * A load to a line whose fill has received the load's beat returns data (hit under
-  fill). A load to a beat not yet received is answered miss and then late. A beat taken
-  on the grant channel in cycle t counts as received for a load issued in cycle t-1 or
-  later (S3 in cycle t+1 or later). A load whose S3 is in cycle t merges as a target.
+  fill). A load to a beat not yet received is answered miss and then late. A beat handled
+  in cycle t (taken from the channel in cycle t, or leaving the holding register in
+  cycle t) counts as received for a load issued in cycle t-1 or later (S3 in cycle t+1
+  or later). A load whose S3 is in cycle t merges as a target.
 * A store and a younger load of the thread checking addresses in the same cycle: the
   load is reported on the order violation port if it overlaps.
 * A committed store and a later load of its thread always meet in the block: the load
