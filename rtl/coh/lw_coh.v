@@ -177,7 +177,37 @@ module lw_coh #(
   reg [SOURCES-1:0] src_beat_q;  // index of that beat
   reg [RELS-1:0] rel_out_q;  // ReleaseData sent, ReleaseAck owed
 
+  // GRANT HOLDING REGISTER
+  // gnt_ready comes from flops only, so no path runs from the grant channel to it. A message
+  // taken while the MSHR file can take a grant and the register is empty goes straight on.
+  // Any other message taken waits here. A held ReleaseAck or bad message leaves in the next
+  // cycle, so ready stays high then. A held grant waits for a fill buffer with ready low.
+  localparam HOLD_MSHR = 2'd0;
+  localparam HOLD_RACK = 2'd1;
+  localparam HOLD_BAD = 2'd2;
+
+  reg              hold_valid_q;
+  reg [       1:0] hold_kind_q;
+  reg              hold_half_q;  // the grant's other beat was handled before it
+  reg [       1:0] hold_op_q;
+  reg [       1:0] hold_param_q;
+  reg [ SRC_W-1:0] hold_source_q;
+  reg              hold_beat_q;
+  reg [     255:0] hold_data_q;
+
+  wire hold_waits = hold_valid_q && hold_kind_q == HOLD_MSHR;
+
+  assign gnt_ready = coh_up_q && !hold_waits;
+
+  wire gnt_take = gnt_valid && gnt_ready;
+  wire gnt_direct = gnt_take && !hold_valid_q && mshr_gnt_ready;
+  wire hold_load = gnt_take && !gnt_direct;
+  wire hold_leave = hold_valid_q && (!hold_waits || mshr_gnt_ready);
+
   // GRANT CHECK
+  // The channel's message is checked as it is taken, and a held one keeps the result. Only
+  // its own handling changes the state it was checked against, except for a ReleaseAck
+  // leaving the register, which is matched here.
   wire [SRC_ST_W-1:0] gnt_src_st = src_st_q[gnt_source];
   wire [1:0] gnt_src_op = src_op_q[gnt_source];
   wire gnt_src_half = src_half_q[gnt_source];
@@ -185,31 +215,65 @@ module lw_coh #(
   // Widened first so the shift never reaches past the operand at small sizes.
   wire [SRC_W+WBB_IDX_W-1:0] gnt_source_wide = {{WBB_IDX_W{1'b0}}, gnt_source};
   wire gnt_rel_src = (gnt_source_wide >> WBB_IDX_W) == {(SRC_W + WBB_IDX_W) {1'b0}};
+  wire rack_leaving = hold_valid_q && hold_kind_q == HOLD_RACK &&
+      hold_source_q[WBB_IDX_W-1:0] == gnt_source[WBB_IDX_W-1:0];
 
   wire gnt_data_ok = (gnt_op == LW_GNT_DATA) && (gnt_src_st == SRC_ACQ) &&
       (gnt_param != LW_ST_I) && (!gnt_need_m || gnt_param == LW_ST_M) &&
       (!gnt_src_half || gnt_beat != src_beat_q[gnt_source]);
   wire gnt_grant_ok = (gnt_op == LW_GNT_GRANT) && (gnt_src_st == SRC_ACQ) &&
       (gnt_src_op == LW_ACQ_UPGRADE) && !gnt_src_half && (gnt_param == LW_ST_M);
-  wire gnt_rack_ok = (gnt_op == LW_GNT_RACK) && gnt_rel_src && rel_out_q[gnt_source[WBB_IDX_W-1:0]];
-  wire gnt_to_mshr = gnt_data_ok || gnt_grant_ok;
+  wire gnt_rack_ok = (gnt_op == LW_GNT_RACK) && gnt_rel_src &&
+      rel_out_q[gnt_source[WBB_IDX_W-1:0]] && !rack_leaving;
+  wire [1:0] gnt_kind = (gnt_data_ok || gnt_grant_ok) ? HOLD_MSHR : gnt_rack_ok ? HOLD_RACK : HOLD_BAD;
 
-  // Anything but an expected GrantData or Grant is consumed here without waiting.
-  assign gnt_ready = coh_up_q && (gnt_to_mshr ? mshr_gnt_ready : 1'b1);
+  // HANDLED MESSAGE
+  wire             msg_valid = hold_leave || gnt_direct;
+  wire [      1:0] msg_kind = hold_valid_q ? hold_kind_q : gnt_kind;
+  wire             msg_half = hold_valid_q ? hold_half_q : gnt_src_half;
+  wire [      1:0] msg_op = hold_valid_q ? hold_op_q : gnt_op;
+  wire [ SRC_W-1:0] msg_source = hold_valid_q ? hold_source_q : gnt_source;
+  wire             msg_beat = hold_valid_q ? hold_beat_q : gnt_beat;
 
-  wire gnt_fire = gnt_valid && gnt_ready;
-  wire gnt_bad = gnt_fire && !gnt_to_mshr && !gnt_rack_ok;
-  wire gnt_complete = gnt_fire && (gnt_grant_ok || (gnt_data_ok && gnt_src_half));
+  wire msg_to_mshr = msg_valid && msg_kind == HOLD_MSHR;
+  wire gnt_bad = msg_valid && msg_kind == HOLD_BAD;
+  wire gnt_first = msg_to_mshr && msg_op == LW_GNT_DATA && !msg_half;
+  wire gnt_complete = msg_to_mshr && (msg_op == LW_GNT_GRANT || msg_half);
 
-  assign mshr_gnt_valid  = coh_up_q && gnt_valid && gnt_to_mshr;
-  assign mshr_gnt_op     = gnt_op;
-  assign mshr_gnt_param  = gnt_param;
-  assign mshr_gnt_source = gnt_source;
-  assign mshr_gnt_beat   = gnt_beat;
-  assign mshr_gnt_data   = gnt_data;
+  assign mshr_gnt_valid  = msg_to_mshr;
+  assign mshr_gnt_op     = msg_op;
+  assign mshr_gnt_param  = hold_valid_q ? hold_param_q : gnt_param;
+  assign mshr_gnt_source = msg_source;
+  assign mshr_gnt_beat   = msg_beat;
+  assign mshr_gnt_data   = hold_valid_q ? hold_data_q : gnt_data;
 
-  assign wbb_rack_valid  = gnt_fire && gnt_rack_ok;
-  assign wbb_rack_source = gnt_source[WBB_IDX_W-1:0];
+  assign wbb_rack_valid  = msg_valid && msg_kind == HOLD_RACK;
+  assign wbb_rack_source = msg_source[WBB_IDX_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      hold_kind_q  <= HOLD_BAD;
+    end else begin
+      if (hold_load) begin
+        hold_valid_q <= 1'b1;
+        hold_kind_q  <= gnt_kind;
+      end else if (hold_leave) begin
+        hold_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_load) begin
+      hold_half_q   <= gnt_src_half;
+      hold_op_q     <= gnt_op;
+      hold_param_q  <= gnt_param;
+      hold_source_q <= gnt_source;
+      hold_beat_q   <= gnt_beat;
+      hold_data_q   <= gnt_data;
+    end
+  end
 
   // RELEASE ARBITER
   wire                 ans_valid;
@@ -343,13 +407,13 @@ module lw_coh #(
         src_st_q[mshr_gack_source] <= SRC_IDLE;
       end
 
-      if (gnt_fire && gnt_data_ok && !gnt_src_half) begin
-        src_half_q[gnt_source] <= 1'b1;
-        src_beat_q[gnt_source] <= gnt_beat;
+      if (gnt_first) begin
+        src_half_q[msg_source] <= 1'b1;
+        src_beat_q[msg_source] <= msg_beat;
       end
       if (gnt_complete) begin
-        src_half_q[gnt_source] <= 1'b0;
-        src_st_q[gnt_source]   <= SRC_GRANTED;
+        src_half_q[msg_source] <= 1'b0;
+        src_st_q[msg_source]   <= SRC_GRANTED;
       end
 
       if (acq_fire) begin
