@@ -19,8 +19,21 @@ module lw_coh_checker #(
     input logic [    255:0] rel_data,
     input logic             prb_valid,
     input logic             prb_ready,
-    input logic             gnt_complete,
+    input logic             gnt_valid,
+    input logic             gnt_ready,
+    input logic [      1:0] gnt_op,
+    input logic [      1:0] gnt_param,
     input logic [SRC_W-1:0] gnt_source,
+    input logic             gnt_beat,
+    input logic [    255:0] gnt_data,
+    input logic             mshr_gnt_ready,
+    input logic             msg_valid,
+    input logic [      1:0] msg_op,
+    input logic [      1:0] msg_param,
+    input logic [SRC_W-1:0] msg_source,
+    input logic             msg_beat,
+    input logic [    255:0] msg_data,
+    input logic             gnt_complete,
     input logic             stw_valid,
     input logic [SET_W-1:0] stw_set,
     input logic [      2:0] stw_way,
@@ -138,13 +151,76 @@ module lw_coh_checker #(
     else begin
       // The MSHR frees at the last grant beat, so its source may carry a new acquire
       // before the old GrantAck leaves.
-      if (gnt_complete) source_busy[gnt_source] <= 1'b0;
+      if (gnt_complete) source_busy[msg_source] <= 1'b0;
       if (acq_valid && acq_ready) source_busy[acq_source] <= 1'b1;
     end
   end
 
   a_acq_source_free :
   assert property (@(posedge clk) disable iff (!rst_n) acq_valid && acq_ready |-> !source_busy[acq_source]);
+
+  // GRANT HOLDING REGISTER
+  // A model of the channel's messages between taken and handled, one deep: each handled
+  // message is the oldest taken one, none is dropped or handled twice, and the channel
+  // stalls only behind a held grant.
+  localparam logic [1:0] GNT_DATA = 2'd0;
+  localparam logic [1:0] GNT_GRANT = 2'd1;
+  localparam logic [1:0] GNT_RACK = 2'd2;
+
+  typedef struct packed {
+    logic [1:0]       op;
+    logic [1:0]       param;
+    logic [SRC_W-1:0] source;
+    logic             beat;
+    logic [255:0]     data;
+  } gnt_msg_t;
+
+  logic     taken_valid;
+  gnt_msg_t taken;
+  int       taken_age;
+  wire      gnt_take = gnt_valid && gnt_ready;
+  gnt_msg_t chan_msg;
+  gnt_msg_t handled_msg;
+  gnt_msg_t oldest;
+
+  assign chan_msg    = '{gnt_op, gnt_param, gnt_source, gnt_beat, gnt_data};
+  assign handled_msg = '{msg_op, msg_param, msg_source, msg_beat, msg_data};
+  assign oldest      = taken_valid ? taken : chan_msg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid <= 1'b0;
+      taken_age   <= 0;
+    end else begin
+      if (msg_valid && taken_valid) begin
+        taken_valid <= gnt_take;
+        taken       <= chan_msg;
+      end else if (gnt_take && !msg_valid) begin
+        taken_valid <= 1'b1;
+        taken       <= chan_msg;
+      end
+      taken_age <= (taken_valid && !msg_valid) ? taken_age + 1 : 0;
+    end
+  end
+
+  a_gnt_handled_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid |-> (taken_valid || gnt_take) && handled_msg == oldest);
+  a_gnt_none_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt_take && !msg_valid |-> !taken_valid);
+  a_gnt_direct_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gnt_take && !taken_valid && mshr_gnt_ready |-> msg_valid);
+  a_gnt_stall_only_behind_held :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_valid && !msg_valid |-> !gnt_ready);
+  a_gnt_held_rack_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_valid && taken.op == GNT_RACK |-> msg_valid && gnt_ready);
+  a_gnt_held_grant_on_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_valid && (taken.op == GNT_DATA || taken.op == GNT_GRANT) && mshr_gnt_ready |-> msg_valid);
+  a_gnt_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_age < PROBE_BOUND);
 
   // UNEXPECTED MESSAGES
   a_no_protocol_error :
@@ -175,6 +251,14 @@ module lw_coh_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) u_probe.prb_rsp_hit && u_probe.prb_lock_busy);
   probe_meets_lr_hold :
   cover property (@(posedge clk) disable iff (!rst_n) u_probe.prb_rsp_hit && u_probe.prb_hold_busy);
+  grant_held_data :
+  cover property (@(posedge clk) disable iff (!rst_n) msg_valid && taken_valid && taken.op == GNT_DATA);
+  grant_held_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) msg_valid && taken_valid && taken.op == GNT_GRANT);
+  grant_held_rack :
+  cover property (@(posedge clk) disable iff (!rst_n) msg_valid && taken_valid && taken.op == GNT_RACK);
+  grant_taken_behind_held :
+  cover property (@(posedge clk) disable iff (!rst_n) msg_valid && taken_valid && gnt_take);
   probe_meets_drain_pin :
   cover property (@(posedge clk) disable iff (!rst_n) u_probe.prb_rsp_hit && u_probe.prb_drain_busy);
 
@@ -201,8 +285,21 @@ bind lw_coh lw_coh_checker #(
     .rel_data        (rel_data),
     .prb_valid       (prb_valid),
     .prb_ready       (prb_ready),
-    .gnt_complete    (gnt_complete),
+    .gnt_valid       (gnt_valid),
+    .gnt_ready       (gnt_ready),
+    .gnt_op          (gnt_op),
+    .gnt_param       (gnt_param),
     .gnt_source      (gnt_source),
+    .gnt_beat        (gnt_beat),
+    .gnt_data        (gnt_data),
+    .mshr_gnt_ready  (mshr_gnt_ready),
+    .msg_valid       (msg_valid),
+    .msg_op          (msg_op),
+    .msg_param       (mshr_gnt_param),
+    .msg_source      (msg_source),
+    .msg_beat        (msg_beat),
+    .msg_data        (mshr_gnt_data),
+    .gnt_complete    (gnt_complete),
     .stw_valid       (stw_valid),
     .stw_set         (stw_set),
     .stw_way         (stw_way),
