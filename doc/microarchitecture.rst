@@ -504,6 +504,18 @@ Coherence agent
 file and ReleaseAck to ``lw_evict``, and orders the release channel among ReleaseData,
 probe answers and GrantAck. A two-beat message is never interleaved with another.
 
+``gnt_ready`` is driven from flops, so no path runs from a grant input to it. A message
+taken while the holding register is empty and the MSHR file can take a grant (a fill
+buffer free, or a second beat due) goes straight on, with no added cycle. Any other
+message taken goes into the holding register, which keeps the message and the result
+of its check against the source table. A held ReleaseAck or unexpected message leaves in
+the next cycle, and ``gnt_ready`` stays high then, so a message taken in that cycle goes
+into the register behind it. A held GrantData beat or Grant waits for a fill buffer with
+``gnt_ready`` low, and leaves in the first cycle with one free. The second beat of a held
+GrantData waits on the channel and is taken straight on once the first has left. A
+ReleaseAck taken behind a held ReleaseAck for the same entry is checked as unexpected,
+because the one ahead clears the entry's owed bit in the same cycle.
+
 The probe engine takes one probe at a time. It looks the line up on maintenance
 client 0 and checks the write-back buffer through ``prb_chk_line``. A line in the
 array is pinned through its own pin and waits while any drain pin holds the same way,
