@@ -607,7 +607,7 @@ serializes requests per line.
   message taken goes into the grant holding register. A held ReleaseAck or unexpected
   message is handled in the next cycle, and ``gnt_ready`` stays high in that cycle. A
   held GrantData beat or Grant is handled in the first cycle with a fill buffer free,
-  and ``gnt_ready`` is low while it waits. A held message delays only the messages
+  and ``gnt_ready`` is low while it waits and in the cycle it leaves. A held message delays only the messages
   behind it on the channel.
 * The L1 answers every grant with one GrantAck carrying the line address and the
   source. The L2 sends no probe for that line to this L1 between the grant and its
