@@ -15,7 +15,7 @@ type
   LqState:    enum { LQ_WAIT, LQ_ISSUED, LQ_TARGET, LQ_DONE };
   Outcome:    enum { OUT_DATA, OUT_TARGET, OUT_REPLAY };
   AcqOp:      enum { OP_GETS, OP_GETM, OP_UPGRADE };
-  MshrPhase:  enum { MS_NONE, MS_SETTLE, MS_SENT, MS_FILL, MS_BANKS, MS_INST, MS_VISIBLE };
+  MshrPhase:  enum { MS_NONE, MS_SETTLE, MS_SENT, MS_HELD, MS_FILL, MS_BANKS, MS_INST, MS_VISIBLE };
   ProbePhase: enum { PR_NONE, PR_LOOKUP, PR_HAVE, PR_READ };
   DrainPhase: enum { DR_NONE, DR_READY, DR_HAVE, DR_WRITE, DR_MISS, DR_FILL };
   Event:      enum { EV_NONE, EV_GRANT_S, EV_GRANT_E, EV_GRANT_M, EV_BEAT, EV_PROBE_S, EV_PROBE_N,
@@ -59,6 +59,7 @@ var
   m_lost:   boolean;
   m_vis:    Visible;
   m_acked:  boolean;
+  m_held:   boolean;   -- grant went through the holding register
 
   -- PROBE ENGINE
   p_phase:  ProbePhase;
@@ -113,6 +114,7 @@ begin
   undefine m_lost;
   undefine m_vis;
   undefine m_acked;
+  undefine m_held;
 end;
 
 startstate
@@ -143,7 +145,7 @@ begin
   writes_left := MAXV;
 end;
 
-ruleset issue0: Pick; issue1: Pick; ev: Event do
+ruleset issue0: Pick; issue1: Pick; ev: Event; fb_free: boolean do
 rule "cycle"
   -- ISSUE CHOICES
   (issue0 = NLOAD | lq[issue0].state = LQ_WAIT) &
@@ -160,13 +162,17 @@ rule "cycle"
    ((ev = EV_GRANT_S | ev = EV_GRANT_E) & m_phase = MS_SENT & m_op = OP_GETS & p_phase = PR_NONE) |
    (ev = EV_GRANT_M & m_phase = MS_SENT & m_op != OP_GETS & p_phase = PR_NONE) |
    (ev = EV_BEAT & m_phase = MS_FILL & m_beats = 1) |
+   (ev = EV_BEAT & m_phase = MS_HELD & m_data & fb_free) |
    ((ev = EV_PROBE_S | ev = EV_PROBE_N) & p_phase = PR_NONE & !l2_granted) |
    (ev = EV_WRITE & arr_st = ST_I & p_phase = PR_NONE & !l2_granted & writes_left > 0) |
    -- The way of an Upgrade counts as reserved from the cycle the store miss allocates.
    (ev = EV_EVICT & (arr_st = ST_S | arr_st = ST_E) & m_phase = MS_NONE &
     p_phase != PR_HAVE & p_phase != PR_READ & d_phase != DR_HAVE & d_phase != DR_WRITE &
     !(d_phase = DR_MISS & d_st = ST_S)) |
-   ((ev = EV_COMMIT_FULL | ev = EV_COMMIT_PARTIAL) & d_phase = DR_NONE & writes_left > 0))
+   ((ev = EV_COMMIT_FULL | ev = EV_COMMIT_PARTIAL) & d_phase = DR_NONE & writes_left > 0)) &
+  -- Other lines' fills may hold every fill buffer. The choice is made only where it matters.
+  (fb_free | m_phase = MS_HELD |
+   (m_phase = MS_SENT & (ev = EV_GRANT_S | ev = EV_GRANT_E | ev = EV_GRANT_M)))
 ==>
 var
   next_st:     CacheState;
@@ -366,19 +372,35 @@ begin
     if ev = EV_GRANT_S | ev = EV_GRANT_E | ev = EV_GRANT_M then
       l2_granted := true;
       m_state := ev = EV_GRANT_S ? ST_S : (ev = EV_GRANT_E ? ST_E : ST_M);
-      if m_op = OP_UPGRADE & !m_lost then
-        m_data := false;
-        m_phase := MS_INST;
-      else
-        m_data := true;
-        m_beats := 1;
+      m_data := !(m_op = OP_UPGRADE & !m_lost);
+      if m_data then
         m_ver := ghost;
+      end;
+      m_held := !fb_free;
+      if !fb_free then
+        m_phase := MS_HELD;
+      elsif m_data then
+        m_beats := 1;
         m_phase := MS_FILL;
+      else
+        m_phase := MS_INST;
+      end;
+    end;
+  -- A held grant is handled as if it had just arrived. The second beat may be taken
+  -- from the channel in the same cycle.
+  case MS_HELD:
+    if fb_free then
+      if m_data then
+        m_beats := ev = EV_BEAT ? 2 : 1;
+        m_phase := MS_FILL;
+      else
+        m_phase := MS_INST;
       end;
     end;
   case MS_FILL:
     if m_beats = 2 then
       m_phase := MS_BANKS;
+      undefine m_held;
     elsif ev = EV_BEAT then
       m_beats := 2;
     end;
@@ -388,6 +410,7 @@ begin
     m_phase := MS_VISIBLE;
     m_vis := VIS_CYCLES;
     m_acked := false;
+    undefine m_held;
   case MS_VISIBLE:
     if store_write then
       m_store := false;
@@ -545,3 +568,13 @@ cover "a flag saves a younger load that saw an older value"
 
 cover "an Upgrade gets GrantData after its copy was probed away"
   m_phase = MS_FILL & m_op = OP_UPGRADE;
+
+cover "a held GrantData is handled"
+  m_phase = MS_FILL & m_held;
+
+cover "a load is answered from a beat that was held"
+  m_phase = MS_FILL & m_held &
+  exists p: PipeId do s4[p].valid & s4[p].outcome = OUT_DATA & !s4[p].hit endexists;
+
+cover "a held Grant for an Upgrade is handled"
+  m_phase = MS_INST & !m_data & m_held;
