@@ -29,6 +29,17 @@ Every channel is in order. A GrantData is one message with the granted state and
 data. A store is modelled as a write of a new value to the whole line. The value is a
 counter modulo 3, and a ghost variable keeps the newest one.
 
+On the link a GrantData is two beats, and cycles may separate them while the first beat
+waits in the L1's grant holding register. The model still takes GrantData in one step,
+because the gap changes nothing it checks. Until the last beat the L1 changes no state
+that the model holds. The MSHR frees at the last beat, the line state and the data
+change at the install after it, and GrantAck follows the install. No other message
+comes between the two beats, and the L2 sends nothing for the line to that L1 before
+the GrantAck. A message waiting in the holding register also keeps its place in the
+channel order. Every trace with a gap or a held message is therefore a trace in which
+the whole message waits on the channel and is taken at its last beat, which the model
+already explores.
+
 The L2 keeps a directory entry (I, sharer or owner) for each L1 and handles one
 acquire at a time. It probes the owner toS for a GetS, and every other holder toN for
 a GetM or an Upgrade. Once every probe is answered it grants, and it takes no other
@@ -108,7 +119,8 @@ What the model leaves out
 
 * Other lines, so set conflicts, victim choice and several MSHRs are not modelled.
 * The two threads of an L1, the load queue and its ordering flags.
-* The two data beats, hit under fill and critical beat order.
+* The two data beats, hit under fill and critical beat order. The gap between beats is
+  discussed above.
 * Waits in the probe engine: a line pinned by the drain, a write-back read-out in
   progress and an atomic's line lock (up to 64 cycles). Liveness is proved without
   them.
