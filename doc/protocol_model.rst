@@ -84,12 +84,14 @@ Results
 =============== ======== ========== ============================================
 Model           States   Rules      Run
 =============== ======== ========== ============================================
-``lw_msg.m``    33,327   124,557    about 1 s to check, 6 s to compile
-``lw_l1.m``     399,970  1,272,443  about 45 s to check, 6 s to compile
+``lw_msg.m``    33,327   124,557    about 1 s to check, 3 s to compile
+``lw_l1.m``     485,718  1,583,045  about 80 s to check, 3 s to compile
 =============== ======== ========== ============================================
 
 The figures were measured by ``make model`` on 8 threads. Neither model found an
-error in its final form, and every cover property was hit.
+error in its final form, and every cover property was hit. Most of the time of
+``lw_l1.m`` goes to the liveness proof, after about 10 s of search. Other jobs shared
+the machine during the run.
 
 What had to be decided
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -192,6 +194,16 @@ The timing follows the note:
 * The drain writes a full word in the cycle after its lookup. A partial word is read in
   that cycle and written in the next one, and M is set with the write.
 
+The model also has the grant holding register of the L2 link. The model has one fill
+buffer, and in the design every other one may be held by another line's fill, so in the
+cycle a grant arrives and in every cycle it is held, the model chooses whether a fill
+buffer is free. A GrantData beat or Grant taken while none is free waits in the
+register. It is handled in the first cycle with one free, as if it had just arrived,
+and loads do not find a held beat. The second beat waits on the channel and may be
+taken in the cycle the first one leaves the register. The L2 has sent the grant by the
+time the L1 takes it, so no probe and no write of another core reaches the line while
+the grant is held.
+
 Checks
 ~~~~~~
 
@@ -208,13 +220,21 @@ Checks
 * Liveness: from every state, a state is reachable where every load is performed and
   the MSHR, the probe engine and the drain are idle.
 
-We also checked that three rules of the note are needed. Each change below made the
-model fail in a copy:
+Cover properties show that a held GrantData and a held Grant for an Upgrade are
+handled, and that a load is answered from a beat that was held. A probe cannot meet a
+held grant of its own line, because the L2 sends no probe for the line between the
+grant and its GrantAck, so that case has no cover.
+
+We also checked that three rules of the note and one of the L2 link are needed. Each
+change below made the model fail in a copy:
 
 * A notification applied in its own cycle only, or without the S2 match, lets a
   younger load keep an older value (the ordering check fails).
 * An MSHR that stays searchable for one cycle after the tag write lets a load that read
   the tags before the install allocate a second MSHR.
+* An L2 that counts a grant as sent only once it leaves the holding register lets
+  another core write the line while a GrantData for a GetS is held. The install then
+  puts the old value into the array (a valid line holds the newest value).
 
 What had to be decided
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -244,6 +264,10 @@ What the model leaves out
 * Atomics and their line lock.
 * The critical beat. Beat 0 always comes first, and load k needs beat k modulo 2.
 * At most two writes to the line in one run.
+* Other lines on the grant channel. No ReleaseAck or grant of another line waits behind
+  a held grant, and the fills that hold the other fill buffers are not modelled. A fill
+  buffer is assumed to free, so liveness does not show that a held grant is ever
+  handled in the design.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
