@@ -29,6 +29,17 @@ Every channel is in order. A GrantData is one message with the granted state and
 data. A store is modelled as a write of a new value to the whole line. The value is a
 counter modulo 3, and a ghost variable keeps the newest one.
 
+On the link a GrantData is two beats, and cycles may separate them while the first beat
+waits in the L1's grant holding register. The model still takes GrantData in one step,
+because the gap changes nothing it checks. Until the last beat the L1 changes no state
+that the model holds. The MSHR frees at the last beat, the line state and the data
+change at the install after it, and GrantAck follows the install. No other message
+comes between the two beats, and the L2 sends nothing for the line to that L1 before
+the GrantAck. A message waiting in the holding register also keeps its place in the
+channel order. Every trace with a gap or a held message is therefore a trace in which
+the whole message waits on the channel and is taken at its last beat, which the model
+already explores.
+
 The L2 keeps a directory entry (I, sharer or owner) for each L1 and handles one
 acquire at a time. It probes the owner toS for a GetS, and every other holder toN for
 a GetM or an Upgrade. Once every probe is answered it grants, and it takes no other
@@ -73,12 +84,14 @@ Results
 =============== ======== ========== ============================================
 Model           States   Rules      Run
 =============== ======== ========== ============================================
-``lw_msg.m``    33,327   124,557    about 1 s to check, 6 s to compile
-``lw_l1.m``     399,970  1,272,443  about 45 s to check, 6 s to compile
+``lw_msg.m``    33,327   124,557    about 1 s to check, 3 s to compile
+``lw_l1.m``     485,718  1,583,045  about 80 s to check, 3 s to compile
 =============== ======== ========== ============================================
 
 The figures were measured by ``make model`` on 8 threads. Neither model found an
-error in its final form, and every cover property was hit.
+error in its final form, and every cover property was hit. Most of the time of
+``lw_l1.m`` goes to the liveness proof, after about 10 s of search. Other jobs shared
+the machine during the run.
 
 What had to be decided
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -108,7 +121,8 @@ What the model leaves out
 
 * Other lines, so set conflicts, victim choice and several MSHRs are not modelled.
 * The two threads of an L1, the load queue and its ordering flags.
-* The two data beats, hit under fill and critical beat order.
+* The two data beats, hit under fill and critical beat order. The gap between beats is
+  discussed above.
 * Waits in the probe engine: a line pinned by the drain, a write-back read-out in
   progress and an atomic's line lock (up to 64 cycles). Liveness is proved without
   them.
@@ -180,6 +194,16 @@ The timing follows the note:
 * The drain writes a full word in the cycle after its lookup. A partial word is read in
   that cycle and written in the next one, and M is set with the write.
 
+The model also has the grant holding register of the L2 link. The model has one fill
+buffer, and in the design every other one may be held by another line's fill, so in the
+cycle a grant arrives and in every cycle it is held, the model chooses whether a fill
+buffer is free. A GrantData beat or Grant taken while none is free waits in the
+register. It is handled in the first cycle with one free, as if it had just arrived,
+and loads do not find a held beat. The second beat waits on the channel and may be
+taken in the cycle the first one leaves the register. The L2 has sent the grant by the
+time the L1 takes it, so no probe and no write of another core reaches the line while
+the grant is held.
+
 Checks
 ~~~~~~
 
@@ -196,13 +220,21 @@ Checks
 * Liveness: from every state, a state is reachable where every load is performed and
   the MSHR, the probe engine and the drain are idle.
 
-We also checked that three rules of the note are needed. Each change below made the
-model fail in a copy:
+Cover properties show that a held GrantData and a held Grant for an Upgrade are
+handled, and that a load is answered from a beat that was held. A probe cannot meet a
+held grant of its own line, because the L2 sends no probe for the line between the
+grant and its GrantAck, so that case has no cover.
+
+We also checked that three rules of the note and one of the L2 link are needed. Each
+change below made the model fail in a copy:
 
 * A notification applied in its own cycle only, or without the S2 match, lets a
   younger load keep an older value (the ordering check fails).
 * An MSHR that stays searchable for one cycle after the tag write lets a load that read
   the tags before the install allocate a second MSHR.
+* An L2 that counts a grant as sent only once it leaves the holding register lets
+  another core write the line while a GrantData for a GetS is held. The install then
+  puts the old value into the array (a valid line holds the newest value).
 
 What had to be decided
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -232,6 +264,10 @@ What the model leaves out
 * Atomics and their line lock.
 * The critical beat. Beat 0 always comes first, and load k needs beat k modulo 2.
 * At most two writes to the line in one run.
+* Other lines on the grant channel. No ReleaseAck or grant of another line waits behind
+  a held grant, and the fills that hold the other fill buffers are not modelled. A fill
+  buffer is assumed to free, so liveness does not show that a held grant is ever
+  handled in the design.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
