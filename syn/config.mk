@@ -23,8 +23,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 # The rows are kept at 48% so that hold padding finds room near its ends. Under port
 # delays from the ideal clock edge some 16,000 ends needed padding at 55% utilization.
-# The port clock's spread of source latency still leaves input hold ends to pad, and the
-# layout of this constraint has not run yet.
+# Under the earlier port clock the sign-off layouts padded some 47,000 ends at 48%. No
+# layout has run with port delays from the reference pin.
 export CORE_UTILIZATION ?= 48
 export PLACE_DENSITY    ?= 0.58
 export MACRO_PLACE_HALO  = 2 2

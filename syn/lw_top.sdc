@@ -3,26 +3,27 @@ create_clock -name clk -period 2500 [get_ports clk]
 set_clock_uncertainty -setup 100 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
-# PORT CLOCK
-# The core and the L2 are clocked from the same tree as this block, so port delays count
-# from a virtual clock whose source latency stands for that tree. The maximum is the
-# largest insertion delay of clk at WC and the minimum the smallest at BC, each from the
-# clock latency report of a routed full-size layout ("Timing constraints", section Port
-# clock). Source latency is used because the flow drops a virtual clock's network
-# latency once it propagates the clocks. Both corners take this one range, because the
-# layout flow times its corners under a single mode.
-set tree_latency_max 457.3
-set tree_latency_min 220.5
-create_clock -name port_clk -period 2500
-set_clock_latency -source -max $tree_latency_max [get_clocks port_clk]
-set_clock_latency -source -min $tree_latency_min [get_clocks port_clk]
-set_clock_uncertainty -setup 100 [get_clocks port_clk]
-set_clock_uncertainty -hold 20 [get_clocks port_clk]
+# PORT REFERENCE
+# The core and the L2 are clocked from this block's tree, so every port delay counts from
+# the arrival of clk at one register clock pin of it. That is the ideal latency before
+# clock tree synthesis and each corner's own propagated arrival after it. The pin is the
+# first flop of the reset synchronizer, which sits on a leaf of the tree with only the
+# other synchronizer flop and so should be among the earliest sinks. Synthesis keeps the
+# synchronizer as a unit and names the pin with a slash, while the flat netlist of layout
+# joins the levels with a dot, so the pin is looked up under both names.
+set port_reference [get_pins -quiet {u_rst_sync.sync_q\[0\]$_DFF_PN0_/CLK}]
+if {[llength $port_reference] == 0} {
+  set port_reference [get_pins {u_rst_sync/sync_q\[0\]$_DFF_PN0_/CLK}]
+}
 
-# Until the tree is built, clk carries the maximum as an ideal latency, so that an input's
-# launch and a flop's capture are shifted alike. It is one value, because a spread on an
-# ideal clock would count as skew between every two flops. Propagated clocks ignore it.
-set_clock_latency $tree_latency_max [get_clocks clk]
+# The offsets cover the core's and the L2's flops anywhere in the tree. The late offset
+# must cover the latest insertion delay less the pin's arrival, and the early offset the
+# pin's arrival less the earliest insertion delay, at both corners. The last sign-off
+# layout spread 62.8 ps at WC and 34.1 ps at BC, and its arrival at this pin was not kept.
+# The pin is taken to be the earliest sink, and each offset is the larger corner's figure
+# plus 20 ps. The layout report fails when either offset no longer covers a corner.
+set port_offset_late 82.8
+set port_offset_early 20.0
 
 # PORT GROUPS
 set core_inputs [get_ports {disp_ld_valid* disp_ld_thread* disp_ld_rob* disp_ld_size* disp_ld_signed*
@@ -43,20 +44,22 @@ set far_outputs [get_ports {ptw_req_valid ptw_req_thread ptw_req_asid* ptw_req_v
   rel_source* rel_beat rel_data* prb_ready}]
 
 # CORE SIDE
-set_input_delay -max 500 -clock port_clk $core_inputs
-set_input_delay -min 40 -clock port_clk $core_inputs
-set_output_delay -max 500 -clock port_clk $core_outputs
-set_output_delay -min -30 -clock port_clk $core_outputs
+# Maximum input and minimum output delays take the late offset, minimum input and maximum
+# output delays the early one.
+set_input_delay -max [expr {500 + $port_offset_late}] -clock clk -reference_pin $port_reference $core_inputs
+set_input_delay -min [expr {40 - $port_offset_early}] -clock clk -reference_pin $port_reference $core_inputs
+set_output_delay -max [expr {500 + $port_offset_early}] -clock clk -reference_pin $port_reference $core_outputs
+set_output_delay -min [expr {-30 - $port_offset_late}] -clock clk -reference_pin $port_reference $core_outputs
 
 # L2 AND PAGE WALKER
-set_input_delay -max 750 -clock port_clk $far_inputs
-set_input_delay -min 40 -clock port_clk $far_inputs
-set_output_delay -max 750 -clock port_clk $far_outputs
-set_output_delay -min -30 -clock port_clk $far_outputs
+set_input_delay -max [expr {750 + $port_offset_late}] -clock clk -reference_pin $port_reference $far_inputs
+set_input_delay -min [expr {40 - $port_offset_early}] -clock clk -reference_pin $port_reference $far_inputs
+set_output_delay -max [expr {750 + $port_offset_early}] -clock clk -reference_pin $port_reference $far_outputs
+set_output_delay -min [expr {-30 - $port_offset_late}] -clock clk -reference_pin $port_reference $far_outputs
 
 # RESET
-set_input_delay -max 500 -clock port_clk [get_ports rst_n]
-set_input_delay -min 40 -clock port_clk [get_ports rst_n]
+set_input_delay -max [expr {500 + $port_offset_late}] -clock clk -reference_pin $port_reference [get_ports rst_n]
+set_input_delay -min [expr {40 - $port_offset_early}] -clock clk -reference_pin $port_reference [get_ports rst_n]
 
 # Recovery and removal at the asynchronous reset pins are left untimed until the reset
 # net is buffered in layout. The synchronized reset is still timed where it reaches data

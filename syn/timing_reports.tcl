@@ -1,10 +1,11 @@
 # TIMING BY CORNER
 # Writes <stage>_corners.rpt with one line per corner and check, the worst 30 setup
-# paths at WC, every failing hold, recovery and removal path, and the insertion delay of
-# clk at each corner. Data checks are in the group of their capture clock (clk at flops,
-# the virtual port_clk at outputs), and recovery and removal in the asynchronous group.
+# paths at WC, every failing hold, recovery and removal path, the insertion delay of clk
+# and the arrival of clk at the port delays' reference pin at each corner. Data checks,
+# at flops and at outputs, are in the clk group, and recovery and removal in the
+# asynchronous group.
 proc write_timing_reports { stage } {
-  set data_groups {clk port_clk}
+  set data_groups {clk}
   set prefix $::env(REPORTS_DIR)/$stage
 
   set summary [open ${prefix}_corners.rpt w]
@@ -50,13 +51,39 @@ proc write_timing_reports { stage } {
   }
 
   # CLOCK INSERTION DELAY
-  # The source latency of port_clk in lw_top.sdc is refreshed from this report.
   set latency_file ${prefix}_clock_latency.rpt
   close [open $latency_file w]
   foreach corner $::env(CORNERS) {
     puts_to $latency_file "CORNER $corner"
     report_clock_latency -clock clk -corner $corner -digits 1 >> $latency_file
   }
+
+  # REFERENCE PIN
+  # The pin is read from the constraints as the flow first wrote them. Whether the stage's
+  # own constraints still name it is checked from the final copy by the layout report.
+  set reference_file ${prefix}_reference_pin.rpt
+  close [open $reference_file w]
+  foreach pin [reference_pins $::env(RESULTS_DIR)/1_synth.sdc] {
+    foreach corner $::env(CORNERS) {
+      puts_to $reference_file "CORNER $corner PIN $pin"
+      sta::redirect_file_append_begin $reference_file
+      report_arrival -scene $corner -digits 1 [get_pins $pin]
+      sta::redirect_file_end
+    }
+  }
+}
+
+proc reference_pins { sdc_file } {
+  set channel [open $sdc_file r]
+  set text [read $channel]
+  close $channel
+  set pins {}
+  foreach {match pin} [regexp -all -inline -- {-reference_pin \[get_pins \{([^\}]+)\}\]} $text] {
+    if { $pin ni $pins } {
+      lappend pins $pin
+    }
+  }
+  return $pins
 }
 
 proc puts_to { file text } {
