@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Summarize make layout: timing and clock insertion delay by corner, the router's DRC and open nets,
-area and cells."""
+"""Summarize make layout: timing, clock insertion delay and the port offsets by corner, the router's DRC
+and open nets, area and cells."""
 
+import argparse
 import re
 import sys
 from collections import Counter
@@ -12,7 +13,6 @@ CHECKS = ("setup", "hold", "recovery", "removal")
 MACRO = "fakeram_256x64"
 MACRO_COUNT = 16
 PATH_COUNT = 30
-FLOW_PATH = Path("asap7") / "lw_top" / "base"
 
 
 class ReportError(Exception):
@@ -144,30 +144,80 @@ def rising_latency(path, corner, lines):
     return network["min"], network["max"], latency, skew
 
 
-# The layout's own copy of the constraints gives the source latency of port_clk, which
-# stands for the largest insertion delay at WC and the smallest at BC.
-def port_clock(results):
+# REFERENCE PIN
+# The hooks write one block per corner and pin: "CORNER WC PIN <pin>", then the arrival
+# report of that pin, whose line for the rising clock edge gives the early and the late
+# arrival of a rising clk as "r EARLY:LATE".
+def reference_arrival(reports, stage):
+    path = reports / f"{stage}_reference_pin.rpt"
+    arrivals = {}
+    pins = set()
+    corner = None
+    for line in read(path):
+        text = line.strip()
+        if not text:
+            continue
+        match = re.fullmatch(r"CORNER (\S+) PIN (\S+)", text)
+        if match:
+            corner, pin = match.groups()
+            if corner in arrivals:
+                raise ReportError(f"{path}: corner {corner} is reported twice")
+            pins.add(pin)
+            arrivals[corner] = None
+            continue
+        if corner is None:
+            raise ReportError(f"{path}: cannot parse '{text}' before a CORNER line")
+        match = re.fullmatch(r"\(clk \^\) r (-?[0-9.]+):(-?[0-9.]+) f ---:---", text)
+        if match:
+            if arrivals[corner] is not None:
+                raise ReportError(f"{path}: two rising arrivals at {corner}")
+            arrivals[corner] = float(match.group(1)), float(match.group(2))
+            continue
+        if re.fullmatch(r"\(clk v\) r ---:--- f (-?[0-9.]+):(-?[0-9.]+)", text):
+            continue
+        raise ReportError(f"{path}: cannot parse '{text}'")
+    if len(pins) != 1:
+        raise ReportError(f"{path}: {len(pins)} reference pins, not one")
+    for corner in CORNERS:
+        if arrivals.get(corner) is None:
+            raise ReportError(f"{path}: no rising arrival of clk at {corner}")
+    return pins.pop(), arrivals
+
+
+# The two offsets come from the layout's own copy of the constraints.
+def port_offsets(results):
     path = results / "1_2_yosys.sdc"
-    values = {}
-    latency = {}
+    offsets = {}
     for line in read(path):
         text = line.split("#", 1)[0].strip()
-        match = re.fullmatch(r"set (\w+) (-?[0-9.]+)", text)
+        match = re.fullmatch(r"set port_offset_(late|early) (-?[0-9.]+)", text)
         if match:
-            values[match.group(1)] = float(match.group(2))
+            if match.group(1) in offsets:
+                raise ReportError(f"{path}: port_offset_{match.group(1)} is set twice")
+            offsets[match.group(1)] = float(match.group(2))
+    for side in ("late", "early"):
+        if side not in offsets:
+            raise ReportError(f"{path}: no port_offset_{side}")
+    return offsets
+
+
+# Every port delay of the final constraints must still count from the reported pin.
+def final_port_delays(results, pin):
+    path = results / "6_final.sdc"
+    delays = 0
+    for line in read(path):
+        text = line.strip()
+        if not re.match(r"set_(input|output)_delay ", text):
             continue
-        match = re.fullmatch(r"set_clock_latency -source -(max|min) (\$\w+|-?[0-9.]+) \[get_clocks port_clk\]", text)
-        if match:
-            word = match.group(2)
-            if word.startswith("$"):
-                if word[1:] not in values:
-                    raise ReportError(f"{path}: {word} is not set before it is used")
-                latency[match.group(1)] = values[word[1:]]
-            else:
-                latency[match.group(1)] = float(word)
-    if set(latency) != {"max", "min"}:
-        raise ReportError(f"{path}: no maximum and minimum source latency of port_clk")
-    return latency
+        delays += 1
+        match = re.search(r"-reference_pin \[get_pins \{([^}]+)\}\]", text)
+        if not match:
+            raise ReportError(f"{path}: a port delay without a reference pin: '{text}'")
+        if match.group(1) != pin:
+            raise ReportError(f"{path}: a port delay counts from {match.group(1)}, not {pin}")
+    if not delays:
+        raise ReportError(f"{path}: no port delays")
+    return delays
 
 
 # ROUTER
@@ -246,18 +296,22 @@ def census(results):
 
 
 def main():
-    if len(sys.argv) != 2:
-        print("usage: layout_report.py LAYOUT_DIR", file=sys.stderr)
-        return 2
-    folder = Path(sys.argv[1])
-    reports = folder / "reports" / FLOW_PATH
-    logs = folder / "logs" / FLOW_PATH
-    results = folder / "results" / FLOW_PATH
+    parser = argparse.ArgumentParser(description="Summarize make layout and check it against its targets.")
+    parser.add_argument("folder", type=Path, help="the layout's WORK_HOME")
+    parser.add_argument("--design", default="lw_top", help="the flow's design name")
+    parser.add_argument("--macros", type=int, default=MACRO_COUNT, help=f"how many {MACRO} the design holds")
+    args = parser.parse_args()
+    flow_path = Path("asap7") / args.design / "base"
+    reports = args.folder / "reports" / flow_path
+    logs = args.folder / "logs" / flow_path
+    results = args.folder / "results" / flow_path
     try:
         timing = corner_timing(reports, "6_finish")
         paths = setup_paths(reports, "6_finish")
         insertion = clock_latency(reports, "6_finish")
-        port_latency = port_clock(results)
+        reference, arrival = reference_arrival(reports, "6_finish")
+        offsets = port_offsets(results)
+        port_delays = final_port_delays(results, reference)
         violations, listed = routing(logs, reports)
         census_nets = nets(reports)
         design_area, utilization = area(logs)
@@ -280,15 +334,24 @@ def main():
                 missed.append(f"{check} at {corner} ({wns:.2f} ps)")
 
     print()
-    print("Insertion delay of clk after detailed route (ps, rising edge at register clock pins)")
-    print(f"  {'corner':<8}{'earliest':>10}{'latest':>10}{'skew':>8}  latest pin")
+    print("Clock of clk after detailed route (ps, rising edge, register clock pins)")
+    print(f"  {'corner':<8}{'earliest':>10}{'latest':>10}{'skew':>8}{'pin early':>11}{'pin late':>10}"
+          f"{'late need':>11}{'early need':>12}")
     for corner in CORNERS:
-        (early, _), (late, pin), _, skew = insertion[corner]
-        print(f"  {corner:<8}{early:>10.1f}{late:>10.1f}{skew:>8.1f}  {pin}")
-    latest_wc = insertion["WC"][1][0]
-    earliest_bc = insertion["BC"][0][0]
-    print(f"  port_clk source latency in the constraints: max {port_latency['max']:.1f}, min {port_latency['min']:.1f};"
-          f" this layout gives max {latest_wc:.1f} (WC latest), min {earliest_bc:.1f} (BC earliest)")
+        _, _, (earliest, latest), skew = insertion[corner]
+        pin_early, pin_late = arrival[corner]
+        late_need = round(latest - pin_late, 1)
+        early_need = round(pin_early - earliest, 1)
+        print(f"  {corner:<8}{earliest:>10.1f}{latest:>10.1f}{skew:>8.1f}{pin_early:>11.1f}{pin_late:>10.1f}"
+              f"{late_need:>11.1f}{early_need:>12.1f}")
+        if late_need > offsets["late"]:
+            missed.append(f"port_offset_late {offsets['late']:.1f} ps is under the latest insertion delay less the "
+                          f"reference pin's arrival at {corner} ({late_need:.1f} ps)")
+        if early_need > offsets["early"]:
+            missed.append(f"port_offset_early {offsets['early']:.1f} ps is under the reference pin's arrival less the "
+                          f"earliest insertion delay at {corner} ({early_need:.1f} ps)")
+    print(f"  reference pin {reference}, port offsets late {offsets['late']:.1f} and early {offsets['early']:.1f},"
+          f" {port_delays} port delays of 6_final.sdc count from the pin")
 
     print()
     print(f"Router: {violations} DRC violations left ({listed} listed in 5_route_drc.rpt)")
@@ -300,8 +363,8 @@ def main():
         missed.append(f"{unrouted} unrouted nets")
     print(f"Design area {design_area:.0f} um2, utilization {utilization:.0f}%")
     print(f"Cells {sum(cells.values())}, flops {flops}, macros {macros} ({MACRO})")
-    if macros != MACRO_COUNT:
-        missed.append(f"{macros} macros, not {MACRO_COUNT}")
+    if macros != args.macros:
+        missed.append(f"{macros} macros, not {args.macros}")
 
     print()
     print(f"Worst {min(PATH_COUNT, len(paths))} setup paths at WC")

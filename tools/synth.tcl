@@ -2,10 +2,15 @@
 # Words: output folder, constraints, source list, threads, then the Liberty files with
 # the macro's last. SYNTH_PARAMS in the environment sets top-level parameters
 # (NAME=VALUE, parted by spaces) for a reduced build, and SYNTH_UNITS names the modules
-# of the top's instances, which are kept.
+# of the top's instances, which are kept. SYNTH_TOP names another top (lw_top if unset),
+# which also names the netlists.
 
 lassign $argv out_dir sdc_file list_file threads
 set libs [lrange $argv 4 end]
+set top lw_top
+if {[info exists ::env(SYNTH_TOP)] && $::env(SYNTH_TOP) ne ""} {
+  set top $::env(SYNTH_TOP)
+}
 
 # SOURCE LIST
 set includes {}
@@ -35,7 +40,7 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # DESIGN
 # Tags and MESI state are flops by design, over the 4,096-bit memory limit, so arrays are
 # read as registers and no memory is inferred.
-set read_args [list -top lw_top -arrays registers]
+set read_args [list -top $top -arrays registers]
 foreach dir $includes {
   lappend read_args -include $dir
 }
@@ -64,5 +69,5 @@ synthesize -stages [file normalize $out_dir/stages]
 report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_checks -path_count 3000 > $out_dir/synth_paths.rpt
-write_netlist -flat -paths $out_dir/lw_top.v
-write_netlist $out_dir/lw_top.hier.v
+write_netlist -flat -paths $out_dir/$top.v
+write_netlist $out_dir/$top.hier.v

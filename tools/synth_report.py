@@ -142,7 +142,7 @@ def worst_paths(folder, corner, name="setup_paths"):
             start = end = None
     if not paths:
         raise ReportError(f"{path}: no paths found")
-    # Each path group (clk at flops, port_clk at outputs) lists its own worst paths.
+    # Each path group lists its own worst paths.
     return sorted(paths, key=lambda path: path[0])[:PATH_COUNT]
 
 

@@ -109,6 +109,45 @@ layout:
 layout-report:
 	python3 tools/layout_report.py $(LAYOUT_DIR) | tee $(LAYOUT_DIR)/summary.txt
 
+# PORT REFERENCE TRIAL
+# make port-ref runs outside CI. It takes the small design of dv/tests/cases/port_ref
+# through tools/synth.tcl and the stock flow as make synth and make layout do, to show
+# that every stage keeps the port delays' -reference_pin. gatesyn warns SDC-002 on each
+# -reference_pin, which it reads as the clock at that pin, and any other SDC warning
+# stops the target. Every constraint file that the flow writes must carry as many
+# -reference_pin options as the first, and the layout report must pass.
+PORT_REF_CASE    := dv/tests/cases/port_ref
+PORT_REF_DIR     ?= $(BUILD)/port_ref
+PORT_REF_NETLIST  = $(abspath $(PORT_REF_DIR))/synth/port_ref.v
+PORT_REF_RESULTS  = $(abspath $(PORT_REF_DIR))/layout/results/asap7/port_ref/base
+PORT_REF_UNITS   := lw_rst_sync port_ref_sum
+
+.PHONY: port-ref
+
+port-ref:
+	rm -rf $(PORT_REF_DIR)
+	@mkdir -p $(PORT_REF_DIR)/synth $(PORT_REF_RESULTS)
+	SYNTH_TOP=port_ref SYNTH_UNITS="$(PORT_REF_UNITS)" $(GATESYN) --run-record $(PORT_REF_DIR)/synth/record.json \
+	  tools/synth.tcl $(PORT_REF_DIR)/synth $(PORT_REF_CASE)/port_ref.sdc $(PORT_REF_CASE)/files.f 1 $(SYNTH_LIBS_WC) \
+	  2>&1 | tee $(PORT_REF_DIR)/synth/synth.log
+	@grep -q '"exit_code": *0' $(PORT_REF_DIR)/synth/record.json || { echo "error: synthesis record does not say pass" >&2; exit 1; }
+	@if grep -F '[SDC-' $(PORT_REF_DIR)/synth/synth.log | grep -vF -- '-reference_pin is read as the clock at that pin'; then \
+	  echo "error: synthesis did not take every SDC line as written" >&2; exit 1; fi
+	cp $(PORT_REF_NETLIST) $(PORT_REF_RESULTS)/1_2_yosys.v
+	cp $(PORT_REF_CASE)/port_ref.sdc $(PORT_REF_RESULTS)/1_2_yosys.sdc
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PORT_REF_CASE)/config.mk) \
+	  WORK_HOME=$(abspath $(PORT_REF_DIR))/layout PORT_REF_NETLIST=$(PORT_REF_NETLIST) \
+	  OPENROAD_EXE=$(shell command -v $(LAYPNR)) -o $(PORT_REF_RESULTS)/1_2_yosys.v -o $(PORT_REF_RESULTS)/1_2_yosys.sdc \
+	  finish 2>&1 | tee $(PORT_REF_DIR)/flow.log
+	@first=$$(grep -c -- '-reference_pin' $(PORT_REF_RESULTS)/1_synth.sdc) || true; \
+	for file in $(PORT_REF_RESULTS)/*.sdc; do \
+	  [ $$(basename $$file) = 1_2_yosys.sdc ] && continue; \
+	  count=$$(grep -c -- '-reference_pin' $$file) || true; \
+	  echo "$$(basename $$file): $$count of -reference_pin"; \
+	  [ "$$count" -gt 0 ] && [ "$$count" = "$$first" ] || { echo "error: $$file does not keep every -reference_pin" >&2; exit 1; }; \
+	done
+	python3 tools/layout_report.py --design port_ref --macros 0 $(PORT_REF_DIR)/layout | tee $(PORT_REF_DIR)/summary.txt
+
 # GATE-LEVEL SIMULATION
 # make gls runs outside CI. poppy runs top-level tests on the laid-out netlist from unknown
 # initial values, with the kit's cell models and without specify blocks. The file list is
