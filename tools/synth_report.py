@@ -146,6 +146,30 @@ def worst_paths(folder, corner, name="setup_paths"):
     return sorted(paths, key=lambda path: path[0])[:PATH_COUNT]
 
 
+# Paths from an input port to an output port, summed up by the two ports' bus names.
+def port_pairs(folder, corner):
+    path, lines = read(folder, f"{corner}.in_out.rpt")
+    pairs = {}
+    listed = False
+    for line in lines:
+        text = line.strip()
+        if not text or text.startswith("---") or text.startswith("Startpoint"):
+            listed = listed or text.startswith("Startpoint")
+            continue
+        if text == "No paths found.":
+            return {}
+        match = re.fullmatch(r"(\S+) \(input\) +(\S+) \(output\) +(-?[0-9.]+)", text)
+        if not match or not listed:
+            raise ReportError(f"{path}: cannot parse line '{text}'")
+        key = (match.group(1).split("[")[0], match.group(2).split("[")[0])
+        slack = float(match.group(3))
+        count, worst = pairs.get(key, (0, slack))
+        pairs[key] = (count + 1, min(worst, slack))
+    if not listed:
+        raise ReportError(f"{path}: no path table found")
+    return pairs
+
+
 # Endpoints of synth_paths.rpt are bits of a few wide registers, so they are grouped by
 # start and end register with the bit index and the cell suffix taken off.
 def register_name(pin):
@@ -198,6 +222,7 @@ def main():
         paths = worst_paths(folder, "WC")
         paths_noreset = worst_paths(folder, "WC.noreset")
         paths_s1 = worst_paths(folder, "WC.noreset", "s1_paths")
+        pairs = port_pairs(folder, "WC")
         wire_endpoints, wire_rows = wire_groups(folder)
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
@@ -227,6 +252,11 @@ def main():
         print(f"  {'slack':>9}  {'start unit':<12}{'end unit':<12}start -> end")
         for slack, start, end in rows:
             print(f"  {slack:>9.1f}  {unit_of(start):<12}{unit_of(end):<12}{start.split()[0]} -> {end.split()[0]}")
+    print()
+    print(f"Paths from an input port to an output port at WC, by bus ({len(pairs)} pairs)")
+    print(f"  {'slack':>9}  {'paths':>5}  input -> output")
+    for (start, end), (count, worst) in sorted(pairs.items(), key=lambda item: item[0]):
+        print(f"  {worst:>9.1f}  {count:>5}  {start} -> {end}")
     print()
     print(f"Worst {min(WIRE_GROUP_COUNT, len(wire_rows))} register groups of the synthesis estimate with wires"
           f" ({wire_endpoints} worst endpoints read)")

@@ -37,3 +37,8 @@ report_checks -path_delay max -group_path_count 10 -fields {fanout} -digits 1 > 
 # S1 input paths: the issue ports' base and offset into the DTLB and tag row read.
 set s1_ports [get_ports {iss_ld_base* iss_ld_offset* st_iss_base* st_iss_offset*}]
 report_checks -path_delay max -from $s1_ports -group_path_count 10 -fields {fanout} -digits 1 > $out_dir/$corner.noreset.s1_paths.rpt
+
+# Paths from an input port to an output port, every distinct path to each output, for the
+# list of such paths in the summary.
+report_checks -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] -group_path_count 100000 \
+  -endpoint_path_count 1000 -unique_paths_to_endpoint -format summary -digits 1 > $out_dir/$corner.in_out.rpt
