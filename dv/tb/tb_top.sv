@@ -344,6 +344,51 @@ module tb_top;
     end
   end
 
+  // GRANT READY INDEPENDENCE
+  // gnt_ready may follow registered state only. One time step after the falling edge the
+  // grant inputs are swapped for random values with gnt_valid inverted, and gnt_ready must
+  // not move. The driven values are restored one step later, well before the rising edge.
+  // A private generator is used so the tests' random streams stay as they were.
+  longint unsigned swap_state = 64'h6a09_e667_f3bc_c908;
+
+  function automatic longint unsigned swap_random();
+    swap_state = swap_state * 64'd6364136223846793005 + 64'd1442695040888963407;
+    return swap_state ^ (swap_state >> 31);
+  endfunction
+
+  always @(negedge clk) begin
+    logic ready_held, valid_held, beat_held;
+    logic [1:0] op_held, param_held;
+    logic [SRC_W-1:0] source_held;
+    logic [255:0] data_held;
+    if (objects_ready) begin
+      #1;
+      ready_held = gnt_ready;
+      valid_held = gnt_valid;
+      op_held = gnt_op;
+      param_held = gnt_param;
+      source_held = gnt_source;
+      beat_held = gnt_beat;
+      data_held = gnt_data;
+      gnt_valid = !valid_held;
+      gnt_op = 2'(swap_random());
+      gnt_param = 2'(swap_random());
+      gnt_source = SRC_W'(swap_random());
+      gnt_beat = 1'(swap_random());
+      for (int i = 0; i < 4; i++) gnt_data[i*64 +: 64] = swap_random();
+      #1;
+      if (gnt_ready !== ready_held)
+        l2.protocol($sformatf("gnt_ready went from %0d to %0d when gnt_valid went from %0d to %0d and op %0d source %0d beat %0d became op %0d source %0d beat %0d",
+                              ready_held, gnt_ready, valid_held, gnt_valid, op_held, source_held, beat_held, gnt_op, gnt_source, gnt_beat));
+      gnt_valid = valid_held;
+      gnt_op = op_held;
+      gnt_param = param_held;
+      gnt_source = source_held;
+      gnt_beat = beat_held;
+      gnt_data = data_held;
+    end
+  end
+
   function automatic void step_drive();
     core.drive();
     l2.drive();
