@@ -645,6 +645,7 @@ class tb_l2;
   int vc_write_pm = 0;     // per mille per cycle
   int vc_probe_pm = 0;
   int rack_lat = 3;
+  int stray_rack_src = -1;  // ReleaseAck for nothing sent, presented when the channel is next free
   bit hold_line[longint unsigned];
   int force_param[longint unsigned];
   longint unsigned vc_words[$];
@@ -659,6 +660,7 @@ class tb_l2;
   longint unsigned gnt_beat_line[$];
   int beat_cycle[longint unsigned];   // last grant beat transfer cycle of a line
   int first_beat_cycle[longint unsigned];
+  int rack_cycle = -1;                // last ReleaseAck transfer
   int rel_data_count[longint unsigned];
   int prb_data_count[longint unsigned];
   int release_seen_valid[longint unsigned];
@@ -1018,6 +1020,7 @@ class tb_l2;
   function void grant_beat_taken();
     if (g_kind == 1) begin
       // ReleaseAck
+      rack_cycle = cycle;
       if (rel_src_busy.exists(g_src)) rel_src_busy.delete(g_src);
       if (rel_src_line.exists(g_src)) begin
         if (rel_pending.exists(rel_src_line[g_src])) rel_pending.delete(rel_src_line[g_src]);
@@ -1110,6 +1113,12 @@ class tb_l2;
         g_gap--;
         return;
       end
+      present_grant();
+      return;
+    end
+    if (stray_rack_src >= 0) begin
+      g_busy = 1; g_kind = 1; g_src = stray_rack_src;
+      stray_rack_src = -1;
       present_grant();
       return;
     end

@@ -992,6 +992,7 @@ module tb_top;
   `include "tb_tests_order.svh"
   `include "tb_tests_mutants.svh"
   `include "tb_tests_link.svh"
+  `include "tb_tests_grant.svh"
 
   // TEST SELECTION
   initial begin
@@ -1018,6 +1019,7 @@ module tb_top;
     run_order_test(test_name, found);
     if (!found) run_mutant_test(test_name, found);
     if (!found) run_link_test(test_name, found);
+    if (!found) run_grant_test(test_name, found);
     if (!found) run_test(test_name);
     $display("PASS %s", test_name);
     $finish;
