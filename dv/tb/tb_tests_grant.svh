@@ -20,7 +20,26 @@ task automatic busy_fill_buffers(longint unsigned base, string what, output long
   start = cyc;
   while (acks_owed(lines) < 4) begin
     @(negedge clk);
-    if (cyc - start > 2000) $fatal(1, "%s: four refills not granted in 2000 cycles", what);
+    if (cyc - start > 2000) begin
+      int accepted;
+      accepted = 0;
+      foreach (lines[i]) if (l2.acq_count.exists(line_of(lines[i]))) accepted++;
+      $fatal(1, "%s: %0d of four refills granted and %0d acquired in 2000 cycles", what, acks_owed(lines), accepted);
+    end
+  end
+endtask
+
+// A miss whose acquire is taken while fill buffers are free and whose grant waits in the
+// L2 model until the caller lets it go.
+task automatic held_miss(longint unsigned a, string what, output tb_op op);
+  int start;
+  l2.hold_line[line_of(a)] = 1;
+  op = ld(0, a, 3);
+  start = cyc;
+  while (l2.acq_by_line(line_of(a)) == null) begin
+    @(negedge clk);
+    if (cyc - start > 2000) $fatal(1, "%s: no acquire for line %h in 2000 cycles (%s first answered kind %0d cause %0d)",
+                                   what, a, core.opname(op), op.first_kind, op.first_cause);
   end
 endtask
 
@@ -68,16 +87,17 @@ function automatic void expect_model_value(tb_op op, string what);
     $fatal(1, "%s: %s returned %h, the model holds %h", what, core.opname(op), op.value, model.rd_raw(op.pa, 8));
 endfunction
 
-// First beat taken into the register, gnt_ready low until a GrantAck frees a fill buffer,
-// second beat taken two cycles later at most, loads of both beats get the model's data.
+// First beat taken into the register, gnt_ready low until the cycle after a GrantAck frees
+// a fill buffer, second beat taken the cycle after that, loads get the model's data.
 task automatic t_grant_hold_data();
   longint unsigned busy[$];
   longint unsigned x;
   tb_op a, b, c;
   int first, freed, second, start;
-  busy_fill_buffers(priv_base(0) + 64'hC0_0000, "grant_hold_data", busy);
   x = priv_base(0) + 64'hC1_0000;
-  a = ld(0, x + 40, 3);
+  held_miss(x + 40, "grant_hold_data", a);
+  busy_fill_buffers(priv_base(0) + 64'hC0_0000, "grant_hold_data", busy);
+  l2.hold_line.delete(line_of(x));
   wait_first_beat(x, "grant_hold_data", first);
   if (acks_owed(busy) != 4) $fatal(1, "grant_hold_data: a fill buffer was freed before the first beat");
   b = ld(0, x + 48, 3);
@@ -88,6 +108,7 @@ task automatic t_grant_hold_data();
 
   // release
   reopen_release(busy, 1, "grant_hold_data", freed);
+  ready_low_for(1, "grant_hold_data, cycle the held beat leaves");
   start = cyc;
   while (l2.ack_owed(line_of(x)) == null) begin
     @(negedge clk);
@@ -117,31 +138,53 @@ task automatic t_grant_hold_rack();
   int start, taken, pick, bound, seen;
   base = priv_base(0) + 64'hD0_0000;
 
-  // eight dirty lines in set 9 of each thread
+  // eight dirty lines per thread, in sets 9 and 10
   for (int t = 0; t < 2; t++)
-    for (int w = 0; w < 8; w++) void'(st(t, set_line(priv_base(t) + 64'hD0_0000, 9, w), 3, rnd64()));
+    for (int w = 0; w < 8; w++) void'(st(t, set_line(priv_base(t) + 64'hD0_0000, 9 + t, w), 3, rnd64()));
   void'(fence(0));
   void'(fence(1));
   wait_core_idle("grant_hold_rack dirty lines");
   wait_l2_quiet(8);
 
   // Stores push four dirty victims out per thread and keep the set dirty. The ReleaseAcks
-  // are withheld, so the eight entries stay taken.
+  // are withheld, so the eight entries stay taken. Thread 1 also misses on four lines whose
+  // grants the L2 model keeps back, so they are acquired before the buffer is full. Its
+  // loads come after its stores, so they hold up no commit.
   l2.rack_lat = 1 << 24;
-  for (int t = 0; t < 2; t++) begin
-    for (int w = 8; w < 12; w++) void'(st(t, set_line(priv_base(t) + 64'hD0_0000, 9, w), 3, rnd64()));
-    void'(fence(t));
+  for (int t = 0; t < 2; t++)
+    for (int w = 8; w < 12; w++) void'(st(t, set_line(priv_base(t) + 64'hD0_0000, 9 + t, w), 3, rnd64()));
+  void'(fence(0));
+  for (int i = 0; i < 4; i++) begin
+    busy.push_back(priv_base(1) + 64'hE0_0000 + longint'(i) * 64);
+    l2.hold_line[line_of(busy[i])] = 1;
+    void'(ld(1, busy[i] + 8, 3));
   end
   start = cyc;
   while (l2.rack_src.size() < 8) begin
     @(negedge clk);
     if (cyc - start > 4000) $fatal(1, "grant_hold_rack: %0d of 8 ReleaseData after 4000 cycles", l2.rack_src.size());
   end
-  wait_core_idle("grant_hold_rack victims");
+  foreach (busy[i])
+    if (l2.acq_by_line(line_of(busy[i])) == null) $fatal(1, "grant_hold_rack: line %h not acquired before the write-back buffer filled", busy[i]);
+  wait_thread_idle(0, "grant_hold_rack victims");
   if (l2.rack_src.size() != 8) $fatal(1, "grant_hold_rack: %0d ReleaseData outstanding, expected 8", l2.rack_src.size());
 
+  // The four grants fill the fill buffers, their GrantAcks held. Every other acquire must
+  // be fully acknowledged first, or its fill buffer would still be busy.
+  start = cyc;
+  while (l2.acqs.size() != 4 || l2.g_busy || rel_valid) begin
+    @(negedge clk);
+    if (cyc - start > 2000) $fatal(1, "grant_hold_rack: %0d acquires still open after 2000 cycles", l2.acqs.size());
+  end
+  l2.rel_block = 1;
+  foreach (busy[i]) l2.hold_line.delete(line_of(busy[i]));
+  start = cyc;
+  while (acks_owed(busy) < 4) begin
+    @(negedge clk);
+    if (cyc - start > 2000) $fatal(1, "grant_hold_rack: %0d of four refills granted in 2000 cycles", acks_owed(busy));
+  end
+
   // A store miss that needs a ninth entry, its grant held back until the ReleaseAck is taken
-  busy_fill_buffers(priv_base(0) + 64'hE0_0000, "grant_hold_rack", busy);
   further = set_line(base, 9, 12);
   l2.hold_line[line_of(further)] = 1;
   void'(st(0, further, 3, rnd64()));
@@ -189,7 +232,7 @@ task automatic t_grant_hold_rack();
 endtask
 
 // Grant for an Upgrade taken with every fill buffer busy, gnt_ready low and the FENCE
-// behind the store waiting until a GrantAck frees one, the store then reads back.
+// behind the store waiting until the Grant leaves, the store then reads back.
 task automatic t_grant_hold_upgrade();
   longint unsigned busy[$];
   longint unsigned y;
@@ -212,6 +255,7 @@ task automatic t_grant_hold_upgrade();
   ready_low_for(40, "grant_hold_upgrade");
   if (f.committed) $fatal(1, "grant_hold_upgrade: FENCE committed in cycle %0d while the Grant was held", f.commit_cycle);
   reopen_release(busy, 1, "grant_hold_upgrade", freed);
+  ready_low_for(1, "grant_hold_upgrade, cycle the held Grant leaves");
   wait_core_idle("grant_hold_upgrade");
   if (f.commit_cycle <= freed) $fatal(1, "grant_hold_upgrade: FENCE committed in cycle %0d, before a fill buffer freed after cycle %0d", f.commit_cycle, freed);
   r = ld(0, y + 16, 3);
@@ -262,9 +306,10 @@ task automatic t_grant_hold_reset();
   tb_op a, b;
   tb_op again[$];
   int first;
-  busy_fill_buffers(priv_base(0) + 64'hC5_0000, "grant_hold_reset", busy);
   x = priv_base(0) + 64'hC6_0000;
-  a = ld(0, x + 40, 3);
+  held_miss(x + 40, "grant_hold_reset", a);
+  busy_fill_buffers(priv_base(0) + 64'hC5_0000, "grant_hold_reset", busy);
+  l2.hold_line.delete(line_of(x));
   wait_first_beat(x, "grant_hold_reset", first);
   ready_low_for(10, "grant_hold_reset");
 
@@ -298,6 +343,7 @@ task automatic t_grant_after_reset();
   longint unsigned x;
   tb_op a;
   int start;
+  bit ready_first;
   x = priv_base(0) + 64'hC7_0000;
   @(posedge clk);
   #3 rst_n = 1'b0;
@@ -309,13 +355,13 @@ task automatic t_grant_after_reset();
   @(posedge clk);
   rst_n <= 1'b1;
   wait_live();
+  if (cyc != release_cycle + 1) $fatal(1, "grant_after_reset: cycle %0d is not the first after the release in cycle %0d", cyc, release_cycle);
+  ready_first = l2.s_gnt_ready;
   start = cyc;
   while (l2.rack_cycle < 0) begin
     @(negedge clk);
     if (cyc - start > 100) $fatal(1, "grant_after_reset: ReleaseAck not taken in 100 cycles");
   end
-  if (l2.rack_cycle != release_cycle + 1)
-    $fatal(1, "grant_after_reset: ReleaseAck presented from cycle %0d taken in cycle %0d", release_cycle + 1, l2.rack_cycle);
   wait_core_idle("grant_after_reset");
   l2.latency = 24;
   if (a.first_kind != LW_RSP_MISS) $fatal(1, "grant_after_reset: load of a missing line first answered kind %0d", a.first_kind);
@@ -323,6 +369,11 @@ task automatic t_grant_after_reset();
   expect_status(64'h1, "grant_after_reset");
   csr_write(LW_CSR_STATUS, 64'h1);
   expect_status(0, "grant_after_reset cleared");
+
+  // every ready is high in the first cycle after the release
+  if (!ready_first || l2.rack_cycle != release_cycle + 1)
+    $fatal(1, "grant_after_reset: gnt_ready %0d in cycle %0d, the first after the release, and the ReleaseAck presented then taken in cycle %0d",
+           ready_first, release_cycle + 1, l2.rack_cycle);
   $display("grant_after_reset: stray ReleaseAck taken in cycle %0d (release %0d), GetS granted from cycle %0d",
            l2.rack_cycle, release_cycle, l2.first_beat_cycle[line_of(x)]);
 endtask
