@@ -132,6 +132,14 @@ line's ReleaseData started is answered with ProbeAck only after that ReleaseData
 The L2 itself never probes a line between its grant and the GrantAck, and grants a line
 again only after that GrantAck.
 
+The testbench also checks in every top-level run that ``gnt_ready`` follows registered
+state only. One time step after each falling clock edge it inverts ``gnt_valid``, replaces
+``gnt_op``, ``gnt_param``, ``gnt_source``, ``gnt_beat`` and ``gnt_data`` with random
+values, lets the design settle and reports a protocol error of the L2 model if
+``gnt_ready`` moved. The driven values are restored one time step later, well before the
+rising edge. The replacement values come from a generator of their own, so the tests'
+random streams are unchanged.
+
 The L1 must not acquire a line while it still owes a release of it, and the L2 model sees
 such an acquire in three ways:
 
@@ -226,6 +234,13 @@ The interface specification leaves a few choices open. We assume:
   effects: a replay ``tlb_miss`` and one walk for a page that neither TLB holds, no walk for
   a page that the DTLB holds, the new translation after SFENCE.VMA or an ASID change, and a
   page fault for a store to a page without W or D.
+* A fill buffer is free from the cycle after its GrantAck is taken. A held GrantData beat
+  or Grant leaves in that cycle, so ``grant_hold_data`` expects the second beat in the
+  cycle after it.
+* ``grant_hold_rack`` allows 94 cycles from the held ReleaseAck to the next ReleaseData.
+  These are four GrantAcks ahead on the release channel, the L2 model's 24-cycle grant
+  latency (the GetM may have waited for the entry), two beats, and 64 cycles for the
+  drain and the victim.
 * For ``isolation`` the time from a thread-0 miss to its MSHR is the number of cycles
   between the first issue of the load and the issue that was answered miss, measured on
   the response ports. It is zero when the first issue gets an MSHR, and one
@@ -371,6 +386,17 @@ random_a1, random_a2         random traffic as in s1 and s3 with 8% and 12% atom
 amo_refill_drain             48 AMOs to missing lines, each holding its GetM while a store of
                              the other thread to another word of the line commits, the grant
                              released 0 to 11 cycles after the commit, one GetM per line
+grant_hold_data              first beat held while every fill buffer is busy, ``gnt_ready`` low
+                             until the cycle after a GrantAck, then the second beat, L2 data
+grant_hold_rack              ReleaseAck taken with every fill buffer busy and the write-back
+                             buffer full, ``gnt_ready`` high after it, its entry takes a victim
+grant_hold_upgrade           Grant for an Upgrade held while every fill buffer is busy, the
+                             FENCE waits for it, the store reads back
+grant_hold_unexpected        stray ReleaseAck with every fill buffer busy sets STATUS bit 0,
+                             ``gnt_ready`` high after it, random traffic afterwards
+grant_hold_reset             reset with a beat held, the five lines are acquired again, STATUS 0
+grant_after_reset            ReleaseAck presented in the first cycle after reset is taken then,
+                             a GetS sent in the first cycles is granted with L2 data
 l2_link_checks               a spare L2 model driven with fixed link sequences and no block
                              behind it. A GetS granted and acknowledged, a GetS of a line
                              dropped clean, and a GetS of a line granted in M after its
