@@ -197,7 +197,9 @@ module lw_coh #(
 
   wire hold_waits = hold_valid_q && hold_kind_q == HOLD_MSHR;
 
-  assign gnt_ready = coh_up_q && !hold_waits;
+  // Ready follows the synchronized reset itself, so that it is high in the first cycle
+  // after the release, as every ready must be.
+  assign gnt_ready = rst_n && !hold_waits;
 
   wire gnt_take = gnt_valid && gnt_ready;
   wire gnt_direct = gnt_take && !hold_valid_q && mshr_gnt_ready;
@@ -462,7 +464,7 @@ module lw_coh #(
   ) u_probe (
       .clk             (clk),
       .rst_n           (rst_n),
-      .up              (coh_up_q),
+      .up              (rst_n),
       .prb_valid       (prb_valid),
       .prb_ready       (prb_ready),
       .prb_op          (prb_op),
