@@ -7,7 +7,10 @@ the plan and the requirements added rows 14 to 18, and rows 23 and 24 were found
 the first landing. Rows 19 to 22 come from the review of the pipelined drain, which
 changed the architecture of the committed store buffer. That review was given the
 requirements and the drain's written plan. Its findings arrived after the first RTL of
-the drain had been written, and the plan and the RTL were both changed for them. Each
+the drain had been written, and the plan and the RTL were both changed for them. Rows
+25 to 28 come from the review of the plan's port timing and grant acceptance, which
+replaced one port latency range at both corners and a grant ready that followed the
+grant's source. Each
 row gives the failing case, its severity, the fix or the reason for none, and the test
 or run that covers it. A test marked "planned" does not exist yet.
 
@@ -234,3 +237,49 @@ or run that covers it. A test marked "planned" does not exist yet.
      - ``store_throughput_interleaved``, ``store_throughput_4lines``,
        ``store_throughput_12lines``, ``store_throughput_12lines_loads``,
        ``store_throughput_narrow``
+   * - 25
+     - Port delays counted from the tree's spread on
+       both sides (the latest insertion delay added to every maximum and the earliest
+       taken from every minimum, with the pin mid-tree) count the spread twice: an S1
+       input path loses about 20 ps of setup, inputs at WC need about twice the tree's
+       hold padding, and an input-to-output path pays the spread twice.
+     - High (timing)
+     - Port delays count from a register clock pin near the early end of the tree at
+       both corners, with two one-sided offsets: the late one (latest insertion delay
+       less the pin's arrival) on maximum inputs and minimum outputs, the early one
+       (the pin's arrival less the earliest insertion delay) on minimum inputs and
+       maximum outputs.
+     - ``make synth`` and the full-size layout under the new constraints (planned for
+       the layout), with the S1 input slack and the hold padding beside the fourth
+       layout's
+   * - 26
+     - The offsets are typed in before any tree exists, and the flow takes one value
+       for both corners. With the BC spread (34.1 ps) used, every WC input setup path
+       would read 11 ps better than it is, and a later, wider tree would be timed as
+       optimistically with nothing to flag it.
+     - Medium (timing)
+     - Each offset is the larger of the two corners' figures from the last layout, with
+       a margin. The layout report prints each corner's earliest and latest insertion
+       delay and the pin's arrival, and fails when an offset no longer covers them.
+     - ``make layout`` (its report's check of the offsets at both corners), ``make
+       port-ref`` on a small design
+   * - 27
+     - With every fill buffer busy, the first beat of a GrantData is held, and its
+       second beat then waits on the channel with ready low, which the block never did
+       before.
+     - Low (protocol)
+     - The second beat waits on the channel. The interface specification allows cycles
+       between the two beats of a grant, which the testbench's L2 model already sent
+       (``beat_gap``), and the message model's argument covers the gap. This keeps the
+       holding register at one beat of 256 bits instead of two.
+     - ``grant_hold_data``, ``make model``
+   * - 28
+     - A ReleaseAck held while no fill buffer is free would keep ready low for its
+       handling cycle, so the next message would wait a cycle and the write-back entry
+       would free a cycle later.
+     - Low (performance)
+     - Ready stays high in the cycle a held ReleaseAck or unexpected message is
+       handled, because its kind is registered and it always leaves. A message taken in
+       that cycle goes into the register behind it.
+     - ``grant_hold_rack``, ``grant_hold_unexpected``, the agent's checker
+       (``a_gnt_held_rack_next_cycle``)
