@@ -179,11 +179,10 @@ module lw_csb_drain #(
   reg     [CSB_IDX_W-1:0] ptr_q       [0:1];
 
   // D0 PICK
+  reg     [CSB_ENTRIES-1:0] pick_ready;
   reg     [CSB_ENTRIES-1:0] pick_upper;
   reg     [          1:0] pick_found;
   reg     [CSB_IDX_W-1:0] pick_idx    [0:1];
-  reg     [CSB_IDX_W-1:0] pick_low    [0:1];
-  reg     [          1:0] pick_low_found;
 
   function [CSB_IDX_W-1:0] lowest_index;
     input [CSB_ENTRIES-1:0] ready;
@@ -207,26 +206,12 @@ module lw_csb_drain #(
   // Round robin per thread: the lowest ready entry at or above the pointer, else the lowest.
   always @* begin
     for (pick_t = 0; pick_t < 2; pick_t = pick_t + 1) begin
-      pick_found[pick_t]     = 1'b0;
-      pick_low_found[pick_t] = 1'b0;
-      pick_idx[pick_t]       = {CSB_IDX_W{1'b0}};
-      pick_low[pick_t]       = {CSB_IDX_W{1'b0}};
-      for (pick_i = CSB_ENTRIES - 1; pick_i >= 0; pick_i = pick_i - 1) begin
-        pick_upper[pick_i] = ent_drain_ready[pick_i] && (ent_thread[pick_i] == pick_t[0]) &&
-                             (pick_i[CSB_IDX_W-1:0] >= ptr_q[pick_t]);
-        if (ent_drain_ready[pick_i] && (ent_thread[pick_i] == pick_t[0])) begin
-          pick_low_found[pick_t] = 1'b1;
-          pick_low[pick_t]       = pick_i[CSB_IDX_W-1:0];
-        end
-        if (pick_upper[pick_i]) begin
-          pick_found[pick_t] = 1'b1;
-          pick_idx[pick_t]   = pick_i[CSB_IDX_W-1:0];
-        end
+      for (pick_i = 0; pick_i < CSB_ENTRIES; pick_i = pick_i + 1) begin
+        pick_ready[pick_i] = ent_drain_ready[pick_i] && (ent_thread[pick_i] == pick_t[0]);
+        pick_upper[pick_i] = pick_ready[pick_i] && (pick_i[CSB_IDX_W-1:0] >= ptr_q[pick_t]);
       end
-      if (!pick_found[pick_t]) begin
-        pick_found[pick_t] = pick_low_found[pick_t];
-        pick_idx[pick_t]   = pick_low[pick_t];
-      end
+      pick_found[pick_t] = |pick_ready;
+      pick_idx[pick_t]   = (|pick_upper) ? lowest_index(pick_upper) : lowest_index(pick_ready);
     end
   end
 
