@@ -333,6 +333,13 @@ module lw_csb_checker #(
                    d0_take && !fill_any && !hold_any && (&pick_found) && last_turn_valid_q |->
                    cand_thread != last_turn_q);
 
+  // The alternation above reads the turn, so the taken entry must belong to the thread
+  // whose turn it is.
+  a_drain_turn_owns_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   d0_take && !fill_any && !hold_any |->
+                   (take_vec & (cand_thread ? ent_thread_q : ~ent_thread_q)) == take_vec);
+
   // A filled store miss goes ahead of a holding entry, and both go ahead of the round robin.
   // Among several, the lowest-numbered one is taken.
   logic [CSB_ENTRIES-1:0] fill_first;
