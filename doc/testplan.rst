@@ -1167,7 +1167,9 @@ Row      Kind      Test                                      Verdict, both build
 ``m052`` handshake ``store_throughput``                      killed (top-level)
 ======== ========= ========================================= ======================
 
-The nine rows took 481 s on the shared builds and 975 s built alone.
+The nine rows took 481 s on the shared builds and 975 s built alone. ``m063`` was then a fault
+in the round robin's fallback search over all of a thread's entries, before it moved to the
+pick's ready mask.
 
 Verilator stops a run at the first failing check, both at a testbench ``$fatal`` and at a
 failed assertion of a bound checker. The four-state simulator stops at ``$fatal`` but runs on
@@ -1310,6 +1312,16 @@ and ``m125`` to ``m131`` on those of the shared S1 address unit and the lowest-i
 ``hot_line_fence_banks``. Of the 114 rows not proved equivalent, 112 (98.2%) are killed. The
 target took 984 s on two cores: 262 s for the shared builds, 124 s for the baseline and 598 s
 for the rows. Every proof of an equivalent row judges reset values.
+
+The round robin of the drain's pick has since been rewritten on the lowest-index function,
+and the counts below are from before that change. Row ``m063`` moved to the thread compare
+of the pick's ready mask, and ``m132`` was drawn on the pick's changed lines. At its new line
+``m063`` swaps the two threads' round robins, which changes only the thread that takes the
+first turn after reset, and ``tb_csb`` passed on it. The store buffer checker now asserts
+that a round-robin take is an entry of the thread whose turn it is
+(``a_drain_turn_owns_entry``). ``make mutants MUTANTS="m063 m129 m132"`` then killed ``m063``
+by that assertion and ``m132`` in ``tb_csb``, and proved ``m129`` equivalent with the round
+robin's indices and the D0 index left unmatched.
 
 ============ ==== ========= ========== ======= ========== ====== ========
 Unit         Rows Top-level Unit bench Checker Equivalent Waived Weakness
