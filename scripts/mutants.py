@@ -359,7 +359,7 @@ def count(options):
 def copy_tree(folder):
     if folder.exists():
         shutil.rmtree(folder)
-    shutil.copytree(".", folder, ignore=shutil.ignore_patterns(".git", "build"), symlinks=True)
+    shutil.copytree(".", folder, ignore=shutil.ignore_patterns(".git", "build", "build-*"), symlinks=True)
 
 
 def run_tests(folder, tests, jobs=1):
