@@ -421,7 +421,8 @@ flush_rob          in  ROB_W         first ROB id squashed
 A flush squashes every load and every uncommitted store-class operation of the thread
 whose ROB id is ``flush_rob`` or younger. From the next cycle on no response, late
 answer or order violation comes out for them. Their queue entries are free, and the
-next dispatch of the thread reuses the indices from the first squashed entry on.
+next dispatch of the thread reuses the indices from the first squashed entry on. A
+dispatch slot of the flushed thread is refused in the flush cycle.
 Committed stores, the other thread and an issued atomic are never touched. A fill
 that a squashed load started still completes and the line is installed.
 
