@@ -1044,7 +1044,7 @@ File under ``rtl/``        Lines              Branches
 ``common/lw_rst_sync.v``   1/1 (100.0%)       2/2 (100.0%)
 ``common/lw_sram_1p.v``    n/a                n/a
 ``csb/lw_csb.v``           84/84 (100.0%)     48/48 (100.0%)
-``csb/lw_csb_drain.v``     36/36 (100.0%)     60/60 (100.0%)
+``csb/lw_csb_drain.v``     35/35 (100.0%)     56/56 (100.0%)
 ``csr/lw_csr.v``           45/45 (100.0%)     38/38 (100.0%)
 ``dtlb/lw_dtlb.v``         34/34 (100.0%)     20/20 (100.0%)
 ``dtlb/lw_dtlb_addr.v``    7/7 (100.0%)       8/8 (100.0%)
@@ -1068,7 +1068,7 @@ File under ``rtl/``        Lines              Branches
 ``mshr/lw_mshr_alloc.v``   125/125 (100.0%)   53/53 (100.0%)
 ``mshr/lw_mshr_entry.v``   58/58 (100.0%)     72/72 (100.0%)
 ``pipe/lw_load_pipe.v``    88/88 (100.0%)     26/26 (100.0%)
-whole RTL                  1245/1245 (100.0%) 949/949 (100.0%)
+whole RTL                  1244/1244 (100.0%) 945/945 (100.0%)
 ========================== ================== ================
 
 Coverage costs about a fifth more CPU time. Back to back with ``JOBS=3`` on the shared 8-core
