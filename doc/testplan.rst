@@ -1360,6 +1360,18 @@ that a round-robin take is an entry of the thread whose turn it is
 by that assertion and ``m132`` in ``tb_csb``, and proved ``m129`` equivalent with the round
 robin's indices and the D0 index left unmatched.
 
+Rows ``m133`` and ``m134`` were drawn on the grant holding register's lines of ``lw_coh``
+(``mutants.py draw --changed``, which found no datapath line among them). Rows ``m135`` to
+``m137`` were planted by hand in the same logic: a held ReleaseAck that waits for a fill
+buffer like a grant, a message taken straight on while the register still holds one, and a
+held beat whose data is taken from the channel instead of the register.
+``mutants.py hunt`` ran the six grant tests, ``miss_refill`` and ``random_s1`` on each, in
+that order. Each row failed the first grant test that reaches its fault, at an assertion
+of the agent's checker: ``m133``, ``m134`` and ``m137`` in ``grant_hold_data``, ``m135`` in
+``grant_hold_rack`` and ``m136`` in ``grant_hold_unexpected``. The checker stops the run
+before the tests' own checks are reached, so those checks were not seen failing on these
+rows.
+
 ============ ==== ========= ========== ======= ========== ====== ========
 Unit         Rows Top-level Unit bench Checker Equivalent Waived Weakness
 ============ ==== ========= ========== ======= ========== ====== ========
