@@ -249,9 +249,9 @@ or run that covers it. A test marked "planned" does not exist yet.
        less the pin's arrival) on maximum inputs and minimum outputs, the early one
        (the pin's arrival less the earliest insertion delay) on minimum inputs and
        maximum outputs.
-     - ``make synth`` and the full-size layout under the new constraints (planned for
-       the layout), with the S1 input slack and the hold padding beside the fourth
-       layout's
+     - ``make synth`` and ``make layout`` under the new constraints: in layout attempt 5
+       the worst S1 input path has +115.2 ps at WC (+8.3 ps in attempt 4), and 58,878
+       hold buffers were inserted (79,391 in attempt 4)
    * - 26
      - The offsets are typed in before any tree exists, and the flow takes one value
        for both corners. With the BC spread (34.1 ps) used, every WC input setup path
