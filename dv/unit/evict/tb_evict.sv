@@ -619,6 +619,17 @@ module tb_evict;
   bit           r_src_beat       [16];
   bit           r_rel_out        [ 8];
 
+  // grant holding register: a message taken while the MSHR side cannot take a grant, or
+  // behind a held one, waits there with its check result (0 to the MSHR file, 1 ReleaseAck,
+  // 2 unexpected)
+  bit           h_valid = 1'b0;
+  int           h_kind;
+  logic [  1:0] h_op;
+  logic [  1:0] h_param;
+  logic [  3:0] h_source;
+  bit           h_beat;
+  logic [255:0] h_data;
+
   // expectations carried to the next cycle
   bit           exp_ntf = 1'b0;
   logic [ 37:0] exp_ntf_line;
@@ -748,6 +759,20 @@ module tb_evict;
     end
   end
 
+  function automatic int grant_kind();
+    int src = gnt_source;
+    if ((gnt_op == LW_GNT_DATA && r_src_st[src] == 1 && gnt_param != LW_ST_I &&
+         (r_src_op[src] == LW_ACQ_GETS || gnt_param == LW_ST_M) &&
+         (!r_src_half[src] || gnt_beat != r_src_beat[src])) ||
+        (gnt_op == LW_GNT_GRANT && r_src_st[src] == 1 && r_src_op[src] == LW_ACQ_UPGRADE &&
+         !r_src_half[src] && gnt_param == LW_ST_M))
+      return 0;
+    if (gnt_op == LW_GNT_RACK && src < 8 && r_rel_out[src]) return 1;
+    return 2;
+  endfunction
+
+  int n_gnt_held = 0;
+
   task automatic mon_step();
     begin
       bit any;
@@ -856,47 +881,73 @@ module tb_evict;
       end
 
       // grant channel
-      if (gnt_valid && gnt_ready) begin
-        int src = gnt_source;
-        bit ok_mshr;
-        bit ok_rack;
-        ok_mshr = (gnt_op == LW_GNT_DATA && r_src_st[src] == 1 && gnt_param != LW_ST_I &&
-                   (r_src_op[src] == LW_ACQ_GETS || gnt_param == LW_ST_M) &&
-                   (!r_src_half[src] || gnt_beat != r_src_beat[src])) ||
-                  (gnt_op == LW_GNT_GRANT && r_src_st[src] == 1 && r_src_op[src] == LW_ACQ_UPGRADE &&
-                   !r_src_half[src] && gnt_param == LW_ST_M);
-        ok_rack = gnt_op == LW_GNT_RACK && src < 8 && r_rel_out[src];
-        if (ok_mshr) begin
-          if (!m_gnt_valid || !m_gnt_ready || m_gnt_op != gnt_op || m_gnt_param != gnt_param ||
-              m_gnt_source != gnt_source || m_gnt_beat != gnt_beat || m_gnt_data != gnt_data)
+      // gnt_ready follows registered state alone. A held grant keeps it low, and any other
+      // held message leaves in this cycle.
+      if (gnt_ready !== !(h_valid && h_kind == 0))
+        $fatal(1, "cycle %0d: gnt_ready is %b with %0s held", cycle, gnt_ready,
+               h_valid ? $sformatf("kind %0d", h_kind) : "nothing");
+      begin
+        bit take = gnt_valid && gnt_ready;
+        bit have = 1'b0;
+        bit from_hold = 1'b0;
+        int kind;
+        logic [1:0] op;
+        logic [1:0] param;
+        logic [3:0] source;
+        bit beat;
+        logic [255:0] data;
+
+        // the handled message: the held one, else a message taken straight on
+        if (h_valid && (h_kind != 0 || m_gnt_ready)) begin
+          have = 1'b1;
+          from_hold = 1'b1;
+          {kind, op, param, source, beat, data} = {h_kind, h_op, h_param, h_source, h_beat, h_data};
+        end else if (!h_valid && take && m_gnt_ready) begin
+          have = 1'b1;
+          {kind, op, param, source, beat, data} = {grant_kind(), gnt_op, gnt_param, gnt_source, gnt_beat, gnt_data};
+        end
+
+        if (have && kind == 0) begin
+          if (!m_gnt_valid || !m_gnt_ready || m_gnt_op != op || m_gnt_param != param ||
+              m_gnt_source != source || m_gnt_beat != beat || m_gnt_data != data || w_rack_valid)
             $fatal(1, "cycle %0d: grant not passed to the MSHR file", cycle);
-          if (gnt_op == LW_GNT_GRANT || r_src_half[src]) begin
-            r_src_st[src]   = 2;
-            r_src_half[src] = 1'b0;
+          if (op == LW_GNT_GRANT || r_src_half[source]) begin
+            r_src_st[source]   = 2;
+            r_src_half[source] = 1'b0;
             n_gnt_grants++;
           end else begin
-            r_src_half[src] = 1'b1;
-            r_src_beat[src] = gnt_beat;
+            r_src_half[source] = 1'b1;
+            r_src_beat[source] = beat;
           end
-        end else if (ok_rack) begin
-          if (!w_rack_valid || w_rack_source != src[2:0] || m_gnt_valid)
+        end else if (have && kind == 1) begin
+          if (!w_rack_valid || w_rack_source != source[2:0] || m_gnt_valid)
             $fatal(1, "cycle %0d: ReleaseAck not passed to the write-back buffer", cycle);
-          r_rel_out[src] = 1'b0;
+          r_rel_out[source[2:0]] = 1'b0;
           for (int i = 0; i < RECORDS; i++) begin
-            if (rec[i].used && !rec[i].freed && rec[i].released && rec[i].source == src)
+            if (rec[i].used && !rec[i].freed && rec[i].released && rec[i].source == source[2:0])
               rec[i].freed = 1'b1;
           end
         end else begin
           if (m_gnt_valid || w_rack_valid)
-            $fatal(1, "cycle %0d: unexpected message was passed on", cycle);
-          next_err = 1'b1;
+            $fatal(1, "cycle %0d: %0s was passed on", cycle, have ? "an unexpected message" : "nothing taken");
+          if (have) next_err = 1'b1;
         end
-      end else if (gnt_valid && !gnt_ready) begin
-        if (gnt_op == LW_GNT_RACK || m_gnt_ready)
-          $fatal(1, "cycle %0d: grant channel stalled", cycle);
+
+        // a message taken and not handled goes into the register, checked after the
+        // handled one has taken effect
+        if (take && !(have && !from_hold)) begin
+          h_valid  = 1'b1;
+          h_kind   = grant_kind();
+          h_op     = gnt_op;
+          h_param  = gnt_param;
+          h_source = gnt_source;
+          h_beat   = gnt_beat;
+          h_data   = gnt_data;
+          n_gnt_held++;
+        end else if (from_hold) begin
+          h_valid = 1'b0;
+        end
       end
-      if (!(gnt_valid && gnt_ready) && w_rack_valid)
-        $fatal(1, "cycle %0d: spurious ReleaseAck", cycle);
 
       // acquire pass-through
       if (acq_valid !== (m_acq_valid && up_q) || m_acq_ready !== (acq_ready && up_q) || acq_op != m_acq_op ||
@@ -1294,6 +1345,7 @@ module tb_evict;
       r_src_half[k] = 1'b0;
     end
     for (int k = 0; k < 8; k++) r_rel_out[k] = 1'b0;
+    h_valid = 1'b0;
     exp_ntf   = 1'b0;
     exp_clean = 1'b0;
     exp_err   = 1'b0;
@@ -1486,6 +1538,7 @@ module tb_evict;
       r_src_half[s] = 1'b0;
     end
     for (int s = 0; s < 8; s++) r_rel_out[s] = 1'b0;
+    h_valid = 1'b0;
 
     tick(4);
     rst_n <= 1'b1;
@@ -1734,6 +1787,8 @@ module tb_evict;
     tick(20);
     $display("random traffic: %0d ReleaseData, %0d grants, %0d probe answers, %0d reset",
              n_reldata, n_gnt_grants, n_answers, resets);
+    if (n_gnt_held == 0) $fatal(1, "no grant-channel message was held");
+    $display("grant channel: %0d messages held", n_gnt_held);
     $display(
         "probe answers: %0d dropped releases, %0d after a started release, %0d with array data",
         n_drops, n_late, n_array_data);
