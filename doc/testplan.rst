@@ -1350,8 +1350,8 @@ and ``m125`` to ``m131`` on those of the shared S1 address unit and the lowest-i
 target took 984 s on two cores: 262 s for the shared builds, 124 s for the baseline and 598 s
 for the rows. Every proof of an equivalent row judges reset values.
 
-The round robin of the drain's pick has since been rewritten on the lowest-index function,
-and the counts below are from before that change. Row ``m063`` moved to the thread compare
+The round robin of the drain's pick has since been rewritten on the lowest-index function.
+Row ``m063`` moved to the thread compare
 of the pick's ready mask, and ``m132`` was drawn on the pick's changed lines. At its new line
 ``m063`` swaps the two threads' round robins, which changes only the thread that takes the
 first turn after reset, and ``tb_csb`` passed on it. The store buffer checker now asserts
@@ -1372,13 +1372,17 @@ of the agent's checker: ``m133``, ``m134`` and ``m137`` in ``grant_hold_data``, 
 before the tests' own checks are reached, so those checks were not seen failing on these
 rows.
 
+The table below is the outcome of the 129 rows as ``make mutants`` printed it in
+``.ci/run`` on a clean clone of commit 9f23121, on eight cores. Of the 120 rows not proved
+equivalent, 118 (98.3%) are killed. The target took 356 s.
+
 ============ ==== ========= ========== ======= ========== ====== ========
 Unit         Rows Top-level Unit bench Checker Equivalent Waived Weakness
 ============ ==== ========= ========== ======= ========== ====== ========
 atomics      13   8         0          3       2          0      0
 array        10   3         4          1       2          0      0
-coherence    7    3         1          2       0          1      0
-store buffer 24   1         4          18      1          0      0
+coherence    12   3         1          7       0          1      0
+store buffer 25   1         4          19      1          0      0
 CSRs         3    1         2          0       0          0      0
 DTLB         19   6         10         2       1          0      0
 eviction     6    1         2          3       0          0      0
@@ -1386,7 +1390,7 @@ LSQ          22   11        5          4       2          0      0
 MSHR file    13   2         3          6       1          1      0
 load pipe    3    0         1          2       0          0      0
 ``lw_top``   3    3         0          0       0          0      0
-all          123  39        32         41      9          2      0
+all          129  39        32         47      9          2      0
 ============ ==== ========= ========== ======= ========== ====== ========
 
 The only survivors that are not proved equivalent are ``m009`` and ``m015``, which are
