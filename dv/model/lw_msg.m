@@ -1,7 +1,7 @@
 const
   L1_COUNT:    3;
   VALUE_COUNT: 3;   -- last-written value, wraps
-  GNT_DEPTH:   2;   -- a grant and a ReleaseAck
+  GNT_DEPTH:   2;   -- the two beats of a GrantData
   REL_DEPTH:   3;   -- ReleaseData, a probe answer and GrantAck
 
 type
@@ -9,15 +9,18 @@ type
   Value:     0..VALUE_COUNT-1;
   CacheState: enum { ST_I, ST_S, ST_E, ST_M };
   AcquireOp: enum { GET_S, GET_M, UPGRADE };
-  MshrState: enum { MSHR_NONE, MSHR_PEND, MSHR_SENT };
+  MshrState: enum { MSHR_NONE, MSHR_PEND, MSHR_SENT, MSHR_FILL };  -- FILL: first beat taken
   WbbState:  enum { WBB_NONE, WBB_QUEUED, WBB_SENT };
   DirState:  enum { DIR_I, DIR_S, DIR_O };
-  L2Phase:   enum { L2_IDLE, L2_PROBING, L2_GRANTING };
+  L2Phase:   enum { L2_IDLE, L2_PROBING, L2_BEAT, L2_GRANTING };  -- BEAT: second beat owed
   GrantKind: enum { GRANT_DATA, GRANT, RELEASE_ACK };
   ReleaseKind: enum { RELEASE_DATA, PROBE_ACK, PROBE_ACK_DATA, GRANT_ACK };
 
+  Beat:      0..1;
+
   GrantMsg: record
     kind:  GrantKind;
+    beat:  Beat;        -- GrantData only
     state: CacheState;  -- GrantData only
     data:  Value;       -- GrantData only
   end;
@@ -44,6 +47,7 @@ type
     mshr_op:  AcquireOp;
     wbb:      WbbState;
     wbb_data: Value;
+    fill_data: Value;  -- first beat, MSHR_FILL only
   end;
 
 var
@@ -62,15 +66,20 @@ var
   request_op: AcquireOp;
   probed:     array [L1Id] of boolean;
   probe_to_n: boolean;
+  grant_state: CacheState;  -- L2_BEAT only
 
   last:       Value;   -- value of the newest store
 
 -- CHANNELS
-procedure PushGrant(i: L1Id; kind: GrantKind; state: CacheState; data: Value);
+procedure PushGrant(i: L1Id; kind: GrantKind; beat: Beat; state: CacheState; data: Value);
 begin
   assert gnt[i].count < GNT_DEPTH "grant channel overflow";
+  if phase = L2_BEAT & requester = i & !(kind = GRANT_DATA & beat = 1) then
+    error "grant channel message between the beats of a GrantData";
+  end;
   gnt[i].slot[gnt[i].count].kind := kind;
   if kind = GRANT_DATA then
+    gnt[i].slot[gnt[i].count].beat := beat;
     gnt[i].slot[gnt[i].count].state := state;
     gnt[i].slot[gnt[i].count].data := data;
   end;
@@ -123,6 +132,7 @@ procedure FreeMshr(i: L1Id);
 begin
   l1[i].mshr := MSHR_NONE;
   undefine l1[i].mshr_op;
+  undefine l1[i].fill_data;
 end;
 
 function Dirty(): boolean;
@@ -137,9 +147,15 @@ end;
 
 function GrantInFlight(i: L1Id): boolean;
 begin
-  return exists k: 0..GNT_DEPTH-1 do
-    k < gnt[i].count & gnt[i].slot[k].kind != RELEASE_ACK
-  endexists;
+  return l1[i].mshr = MSHR_FILL |
+    exists k: 0..GNT_DEPTH-1 do
+      k < gnt[i].count & gnt[i].slot[k].kind != RELEASE_ACK
+    endexists;
+end;
+
+function Granting(i: L1Id): boolean;
+begin
+  return (phase = L2_BEAT | phase = L2_GRANTING) & requester = i;
 end;
 
 startstate
@@ -151,6 +167,7 @@ begin
     undefine l1[i].mshr_op;
     l1[i].wbb := WBB_NONE;
     undefine l1[i].wbb_data;
+    undefine l1[i].fill_data;
     acq_valid[i] := false;
     undefine acq_op[i];
     prb_valid[i] := false;
@@ -168,6 +185,7 @@ begin
   undefine requester;
   undefine request_op;
   undefine probe_to_n;
+  undefine grant_state;
 end;
 
 -- L1 CORE SIDE
@@ -251,6 +269,9 @@ ruleset i: L1Id do
   begin
     msg := gnt[i].slot[0];
     PopGrant(i);
+    if l1[i].mshr = MSHR_FILL & msg.kind != GRANT_DATA then
+      error "grant channel message between the beats of a GrantData";
+    end;
     switch msg.kind
     case RELEASE_ACK:
       if l1[i].wbb != WBB_SENT then
@@ -258,8 +279,11 @@ ruleset i: L1Id do
       end;
       l1[i].wbb := WBB_NONE;
     case GRANT_DATA:
-      if l1[i].mshr != MSHR_SENT then
+      if l1[i].mshr = MSHR_NONE | l1[i].mshr = MSHR_PEND then
         error "GrantData without an acquire";
+      end;
+      if (msg.beat = 0) != (l1[i].mshr = MSHR_SENT) then
+        error "GrantData beat out of order";
       end;
       if msg.data != last then
         error "GrantData carries a stale value";
@@ -268,17 +292,28 @@ ruleset i: L1Id do
         if msg.state != ST_S & msg.state != ST_E then
           error "GetS granted a wrong state";
         end;
-        l1[i].state := msg.state;
-        l1[i].data := msg.data;
-      else
-        if msg.state != ST_M then
-          error "GetM or Upgrade granted without M";
-        end;
-        l1[i].data := msg.data;
-        Store(i);
+      elsif msg.state != ST_M then
+        error "GetM or Upgrade granted without M";
       end;
-      FreeMshr(i);
-      PushRelease(i, GRANT_ACK, 0);
+
+      -- The line is installed at the last beat only.
+      if msg.beat = 0 then
+        l1[i].mshr := MSHR_FILL;
+        l1[i].fill_data := msg.data;
+      else
+        if l1[i].fill_data != last then
+          error "first beat of a GrantData went stale before the install";
+        end;
+        if l1[i].mshr_op = GET_S then
+          l1[i].state := msg.state;
+          l1[i].data := msg.data;
+        else
+          l1[i].data := msg.data;
+          Store(i);
+        end;
+        FreeMshr(i);
+        PushRelease(i, GRANT_ACK, 0);
+      end;
     case GRANT:
       if l1[i].mshr != MSHR_SENT | l1[i].mshr_op != UPGRADE then
         error "Grant without an Upgrade";
@@ -360,7 +395,7 @@ ruleset i: L1Id do
       end;
       l2_data := msg.data;
       dir[i] := DIR_I;
-      PushGrant(i, RELEASE_ACK, ST_I, 0);
+      PushGrant(i, RELEASE_ACK, 0, ST_I, 0);
     case PROBE_ACK, PROBE_ACK_DATA:
       if phase != L2_PROBING | !probed[i] then
         error "probe answer without a probe";
@@ -400,24 +435,41 @@ begin
   switch request_op
   case GET_S:
     if others then
-      PushGrant(requester, GRANT_DATA, ST_S, l2_data);
+      grant_state := ST_S;
       dir[requester] := DIR_S;
     else
-      PushGrant(requester, GRANT_DATA, ST_E, l2_data);
+      grant_state := ST_E;
       dir[requester] := DIR_O;
     end;
   case GET_M:
-    PushGrant(requester, GRANT_DATA, ST_M, l2_data);
+    grant_state := ST_M;
     dir[requester] := DIR_O;
   case UPGRADE:
     -- The S copy may have been probed away after the Upgrade left, so send the data.
     if dir[requester] = DIR_I then
-      PushGrant(requester, GRANT_DATA, ST_M, l2_data);
+      grant_state := ST_M;
     else
-      PushGrant(requester, GRANT, ST_I, 0);
+      undefine grant_state;
     end;
     dir[requester] := DIR_O;
   endswitch;
+
+  if isundefined(grant_state) then
+    PushGrant(requester, GRANT, 0, ST_I, 0);
+    phase := L2_GRANTING;
+  else
+    PushGrant(requester, GRANT_DATA, 0, grant_state, l2_data);
+    phase := L2_BEAT;
+  end;
+end;
+
+-- Any number of steps may pass before the second beat is sent.
+rule "L2 sends second beat"
+  phase = L2_BEAT & gnt[requester].count < GNT_DEPTH
+==>
+begin
+  PushGrant(requester, GRANT_DATA, 1, grant_state, l2_data);
+  undefine grant_state;
   phase := L2_GRANTING;
 end;
 
@@ -443,7 +495,13 @@ invariant "directory covers every copy"
 
 invariant "no probe between a grant and its GrantAck"
   forall i: L1Id do
-    prb_valid[i] -> !GrantInFlight(i) & !(phase = L2_GRANTING & requester = i)
+    prb_valid[i] -> !GrantInFlight(i) & !Granting(i)
+  endforall;
+
+invariant "nothing of the line meets an L1 between the beats"
+  forall i: L1Id do
+    l1[i].mshr = MSHR_FILL ->
+      Granting(i) & !prb_valid[i] & rel[i].count = 0 & l1[i].wbb = WBB_NONE
   endforall;
 
 -- PROGRESS
@@ -473,3 +531,15 @@ cover "Upgrade answered with GrantData"
     gnt[i].count > 0 & gnt[i].slot[0].kind = GRANT_DATA & l1[i].mshr = MSHR_SENT &
     l1[i].mshr_op = UPGRADE
   endexists;
+
+cover "first beat taken before the second is sent"
+  exists i: L1Id do l1[i].mshr = MSHR_FILL & phase = L2_BEAT endexists;
+
+cover "ReleaseAck to another L1 between the beats"
+  exists i: L1Id do
+    l1[i].mshr = MSHR_FILL &
+    exists j: L1Id do gnt[j].count > 0 & gnt[j].slot[0].kind = RELEASE_ACK endexists
+  endexists;
+
+cover "acquire waits between the beats"
+  exists i: L1Id do l1[i].mshr = MSHR_FILL & exists j: L1Id do acq_valid[j] endexists endexists;
