@@ -1,8 +1,8 @@
 const
   L1_COUNT:    3;
   VALUE_COUNT: 3;   -- last-written value, wraps
-  GNT_DEPTH:   2;   -- the two beats of a GrantData
-  REL_DEPTH:   3;   -- ReleaseData, a probe answer and GrantAck
+  GNT_DEPTH:   3;   -- two GrantData beats and another line's ReleaseAck
+  REL_DEPTH:   4;   -- ReleaseData, a probe answer, GrantAck and another line's message
 
 type
   L1Id:      scalarset(L1_COUNT);
@@ -13,8 +13,11 @@ type
   WbbState:  enum { WBB_NONE, WBB_QUEUED, WBB_SENT };
   DirState:  enum { DIR_I, DIR_S, DIR_O };
   L2Phase:   enum { L2_IDLE, L2_PROBING, L2_BEAT, L2_GRANTING };  -- BEAT: second beat owed
-  GrantKind: enum { GRANT_DATA, GRANT, RELEASE_ACK };
-  ReleaseKind: enum { RELEASE_DATA, PROBE_ACK, PROBE_ACK_DATA, GRANT_ACK };
+  GrantKind: enum { GRANT_DATA, GRANT, RELEASE_ACK, OTHER_RELEASE_ACK };
+  ReleaseKind: enum { RELEASE_DATA, PROBE_ACK, PROBE_ACK_DATA, GRANT_ACK,
+                      OTHER_RELEASE_DATA, OTHER_PROBE_ACK };
+  OtherState: enum { OTHER_IDLE, OTHER_PROBED, OTHER_ANSWERED, OTHER_RELEASED,
+                     OTHER_ACK_OWED, OTHER_ACK_SENT };
 
   Beat:      0..1;
 
@@ -70,13 +73,15 @@ var
 
   last:       Value;   -- value of the newest store
 
+  -- One transaction of another line at a time
+  other:       OtherState;
+  other_l1:    L1Id;
+  other_ahead: boolean;  -- its probe is ahead of this line's probe
+
 -- CHANNELS
 procedure PushGrant(i: L1Id; kind: GrantKind; beat: Beat; state: CacheState; data: Value);
 begin
   assert gnt[i].count < GNT_DEPTH "grant channel overflow";
-  if phase = L2_BEAT & requester = i & !(kind = GRANT_DATA & beat = 1) then
-    error "grant channel message between the beats of a GrantData";
-  end;
   gnt[i].slot[gnt[i].count].kind := kind;
   if kind = GRANT_DATA then
     gnt[i].slot[gnt[i].count].beat := beat;
@@ -149,8 +154,21 @@ function GrantInFlight(i: L1Id): boolean;
 begin
   return l1[i].mshr = MSHR_FILL |
     exists k: 0..GNT_DEPTH-1 do
-      k < gnt[i].count & gnt[i].slot[k].kind != RELEASE_ACK
+      k < gnt[i].count & (gnt[i].slot[k].kind = GRANT_DATA | gnt[i].slot[k].kind = GRANT)
     endexists;
+end;
+
+function LineRelease(i: L1Id): boolean;
+begin
+  return exists k: 0..REL_DEPTH-1 do
+    k < rel[i].count & rel[i].slot[k].kind != OTHER_RELEASE_DATA &
+    rel[i].slot[k].kind != OTHER_PROBE_ACK
+  endexists;
+end;
+
+function OtherAt(i: L1Id; state: OtherState): boolean;
+begin
+  return other = state & other_l1 = i;
 end;
 
 function Granting(i: L1Id): boolean;
@@ -186,6 +204,9 @@ begin
   undefine request_op;
   undefine probe_to_n;
   undefine grant_state;
+  other := OTHER_IDLE;
+  undefine other_l1;
+  undefine other_ahead;
 end;
 
 -- L1 CORE SIDE
@@ -257,6 +278,15 @@ ruleset i: L1Id do
     undefine l1[i].wbb_data;
   end;
 
+  rule "send release of another line"
+    other = OTHER_IDLE & rel[i].count < REL_DEPTH
+  ==>
+  begin
+    PushRelease(i, OTHER_RELEASE_DATA, 0);
+    other := OTHER_RELEASED;
+    other_l1 := i;
+  end;
+
 end;
 
 -- L1 RECEIVE
@@ -278,6 +308,12 @@ ruleset i: L1Id do
         error "ReleaseAck without a sent release";
       end;
       l1[i].wbb := WBB_NONE;
+    case OTHER_RELEASE_ACK:
+      if !OtherAt(i, OTHER_ACK_SENT) then
+        error "ReleaseAck of another line without its release";
+      end;
+      other := OTHER_IDLE;
+      undefine other_l1;
     case GRANT_DATA:
       if l1[i].mshr = MSHR_NONE | l1[i].mshr = MSHR_PEND then
         error "GrantData without an acquire";
@@ -329,7 +365,7 @@ ruleset i: L1Id do
 
   -- A probe is answered from the current state, whatever the MSHR is doing.
   rule "L1 takes probe"
-    prb_valid[i] & rel[i].count < REL_DEPTH
+    prb_valid[i] & rel[i].count < REL_DEPTH & !(OtherAt(i, OTHER_PROBED) & other_ahead)
   ==>
   begin
     if l1[i].state = ST_M then
@@ -352,6 +388,16 @@ ruleset i: L1Id do
     end;
     prb_valid[i] := false;
     undefine prb_to_n[i];
+  end;
+
+  -- Another line is not held, so its answer is always ProbeAck.
+  rule "L1 takes probe of another line"
+    OtherAt(i, OTHER_PROBED) & (other_ahead | !prb_valid[i]) & rel[i].count < REL_DEPTH
+  ==>
+  begin
+    PushRelease(i, OTHER_PROBE_ACK, 0);
+    other := OTHER_ANSWERED;
+    undefine other_ahead;
   end;
 
 end;
@@ -413,6 +459,17 @@ ruleset i: L1Id do
         dir[i] := DIR_S;
       end;
       probed[i] := false;
+    case OTHER_RELEASE_DATA:
+      if !OtherAt(i, OTHER_RELEASED) then
+        error "release of another line not sent";
+      end;
+      other := OTHER_ACK_OWED;
+    case OTHER_PROBE_ACK:
+      if !OtherAt(i, OTHER_ANSWERED) then
+        error "probe answer of another line without its probe";
+      end;
+      other := OTHER_IDLE;
+      undefine other_l1;
     case GRANT_ACK:
       if phase != L2_GRANTING | requester != i then
         error "GrantAck without a grant";
@@ -473,6 +530,30 @@ begin
   phase := L2_GRANTING;
 end;
 
+-- L2 FOR ANOTHER LINE
+ruleset i: L1Id do
+
+  rule "L2 probes another line"
+    other = OTHER_IDLE
+  ==>
+  begin
+    other := OTHER_PROBED;
+    other_l1 := i;
+    other_ahead := !prb_valid[i];
+  end;
+
+end;
+
+-- The ReleaseAck may not go between the beats of a GrantData, so it waits for the second.
+rule "L2 acknowledges release of another line"
+  other = OTHER_ACK_OWED & gnt[other_l1].count < GNT_DEPTH &
+  !(phase = L2_BEAT & requester = other_l1)
+==>
+begin
+  PushGrant(other_l1, OTHER_RELEASE_ACK, 0, ST_I, 0);
+  other := OTHER_ACK_SENT;
+end;
+
 -- SAFETY
 invariant "single writer, multiple readers"
   forall i: L1Id do forall j: L1Id do
@@ -501,7 +582,7 @@ invariant "no probe between a grant and its GrantAck"
 invariant "nothing of the line meets an L1 between the beats"
   forall i: L1Id do
     l1[i].mshr = MSHR_FILL ->
-      Granting(i) & !prb_valid[i] & rel[i].count = 0 & l1[i].wbb = WBB_NONE
+      Granting(i) & !prb_valid[i] & !LineRelease(i) & l1[i].wbb = WBB_NONE
   endforall;
 
 -- PROGRESS
@@ -509,7 +590,7 @@ liveness "every request and release completes"
   forall i: L1Id do
     l1[i].mshr = MSHR_NONE & l1[i].wbb = WBB_NONE & !acq_valid[i] & !prb_valid[i] &
     gnt[i].count = 0 & rel[i].count = 0
-  endforall & phase = L2_IDLE;
+  endforall & phase = L2_IDLE & other = OTHER_IDLE;
 
 -- SCENARIOS REACHED
 cover "probe crosses an outstanding acquire"
@@ -543,3 +624,17 @@ cover "ReleaseAck to another L1 between the beats"
 
 cover "acquire waits between the beats"
   exists i: L1Id do l1[i].mshr = MSHR_FILL & exists j: L1Id do acq_valid[j] endexists endexists;
+
+cover "probe of another line waits at an L1 between the beats"
+  exists i: L1Id do l1[i].mshr = MSHR_FILL & OtherAt(i, OTHER_PROBED) endexists;
+
+cover "release of another line in flight from an L1 between the beats"
+  exists i: L1Id do l1[i].mshr = MSHR_FILL & OtherAt(i, OTHER_RELEASED) endexists;
+
+cover "ReleaseAck of another line held back between the beats"
+  phase = L2_BEAT & OtherAt(requester, OTHER_ACK_OWED) & l1[requester].mshr = MSHR_FILL;
+
+cover "ReleaseAck of another line behind the second beat"
+  exists i: L1Id do
+    l1[i].mshr = MSHR_FILL & gnt[i].count = 2 & gnt[i].slot[1].kind = OTHER_RELEASE_ACK
+  endexists;
