@@ -9,8 +9,9 @@ proved and every cover property is hit. A model that runs past five minutes fail
 Message model
 -------------
 
-``dv/model/lw_msg.m`` has three L1s and the L2, on one line. The L1s are a symmetric
-set (a scalarset), so rumur explores one representative of each permutation.
+``dv/model/lw_msg.m`` has three L1s and the L2, on one line, with a little traffic of
+another line. The L1s are a symmetric set (a scalarset), so rumur explores one
+representative of each permutation.
 
 Each L1 holds the MESI state of the line, an MSHR and a write-back buffer entry for it.
 The MSHR sends one acquire (GetS, GetM or Upgrade). It may not send while the
@@ -20,25 +21,13 @@ write-back entry for the line is valid. Each L1 has its own four channels to the
 Channel   Direction    Messages                                       Depth
 ========= ============ ============================================== =====
 acquire   L1 to L2     GetS, GetM, Upgrade                            1
-probe     L2 to L1     toS, toN                                       1
-grant     L2 to L1     GrantData, Grant, ReleaseAck                   2
-release   L1 to L2     ReleaseData, ProbeAck, ProbeAckData, GrantAck  3
+probe     L2 to L1     toS, toN                                       2
+grant     L2 to L1     GrantData (two beats), Grant, ReleaseAck       3
+release   L1 to L2     ReleaseData, ProbeAck, ProbeAckData, GrantAck  4
 ========= ============ ============================================== =====
 
-Every channel is in order. A GrantData is one message with the granted state and the
-data. A store is modelled as a write of a new value to the whole line. The value is a
-counter modulo 3, and a ghost variable keeps the newest one.
-
-On the link a GrantData is two beats, and cycles may separate them while the first beat
-waits in the L1's grant holding register. The model still takes GrantData in one step,
-because the gap changes nothing it checks. Until the last beat the L1 changes no state
-that the model holds. The MSHR frees at the last beat, the line state and the data
-change at the install after it, and GrantAck follows the install. No other message
-comes between the two beats, and the L2 sends nothing for the line to that L1 before
-the GrantAck. A message waiting in the holding register also keeps its place in the
-channel order. Every trace with a gap or a held message is therefore a trace in which
-the whole message waits on the channel and is taken at its last beat, which the model
-already explores.
+Every channel is in order. A store is modelled as a write of a new value to the whole
+line. The value is a counter modulo 3, and a ghost variable keeps the newest one.
 
 The L2 keeps a directory entry (I, sharer or owner) for each L1 and handles one
 acquire at a time. It probes the owner toS for a GetS, and every other holder toN for
@@ -57,26 +46,57 @@ S and E lines leave the cache silently. M lines take a write-back entry and send
 ReleaseData, and the entry frees on ReleaseAck. A message that the receiving state
 does not expect stops the run with an error.
 
+A GrantData is two messages on the grant channel, one for each beat. Both carry the
+granted state and the line's value. The L2 sends the first beat when it grants and the
+second in a step of its own, so any number of steps may pass between them, and the L1
+takes each beat whenever it likes. Between the beats the MSHR stays allocated and the
+line keeps its old state. The L1 installs the line with the state of the second beat,
+frees the MSHR and sends GrantAck when it takes that beat. A first beat waiting in the
+grant holding register looks the same to the protocol as one in a fill buffer, so the
+model does not tell them apart. Any other message on the grant channel between the two
+beats is an error. The interface specification does not say whether the two beats may
+differ in ``gnt_param``, and the L2 of the model always sends the same state on both.
+
+The L2 serializes the line, so in a model of one line nothing reaches an L1 between
+its beats except the second beat. The model therefore adds one transaction of another
+line at a time, to any L1: a probe, which the L1 answers with ProbeAck, or a release,
+which the L2 answers with ReleaseAck. These share the channels and their order with the
+modelled line, and the depths above include them. Another line is never held in the
+model, so its probe finds no data. The L2 holds the ReleaseAck of another line back
+while a GrantData to the same L1 is between its beats.
+
 Checks
 ~~~~~~
 
 * Single writer, multiple readers: an L1 in E or M means every other L1 is in I.
 * Every valid copy in an L1 holds the newest value.
-* Every GrantData carries the newest value.
+* Every GrantData beat carries the newest value when it is taken, and the first beat
+  still holds it when the line is installed.
+* No message comes between the two beats of a GrantData on the grant channel.
+* Between the beats of its GrantData, an L1 has no probe of the line pending, no
+  message of the line on its release channel and no write-back entry.
 * The L2 holds the newest value whenever no L1 is in M, no write-back entry is
   queued and no ReleaseData or ProbeAckData is in flight.
 * The directory covers every copy, and an L1 in E or M is recorded as owner.
 * No probe reaches an L1 while a grant to it is in flight or unacknowledged.
 * Liveness: from every reachable state, a state is reachable in which every MSHR
-  and write-back entry is free, every channel is empty and the L2 is idle. MSHRs and
-  entries free only when their transaction completes, so every request is answered.
+  and write-back entry is free, every channel is empty, the L2 is idle and no
+  transaction of another line is open. MSHRs and entries free only when their
+  transaction completes, so every request is answered.
 * Deadlock: rumur's default check, which fails on a state whose every rule is
   disabled or leaves the state unchanged.
 
-Cover properties show that the cases of interest are reached: a probe crossing an
-outstanding acquire, a probe crossing a sent release, a probe that drops a queued
-release while a miss to the line is pending, an Upgrade whose S copy was probed away,
-and an Upgrade answered with GrantData.
+Cover properties show that the cases of interest are reached:
+
+* a probe crossing an outstanding acquire, or a sent release,
+* a probe that drops a queued release while a miss to the line is pending,
+* an Upgrade whose S copy was probed away, and an Upgrade answered with GrantData,
+* a first beat taken before the L2 has sent the second,
+* between the beats: an acquire of another L1 waiting, a ReleaseAck of the line to
+  another L1, a probe of another line at the same L1 and a release of another line
+  from it,
+* a ReleaseAck of another line held back by the L2 between the beats, and one queued
+  behind the second beat.
 
 Results
 ~~~~~~~
@@ -84,14 +104,14 @@ Results
 =============== ======== ========== ============================================
 Model           States   Rules      Run
 =============== ======== ========== ============================================
-``lw_msg.m``    33,327   124,557    about 1 s to check, 3 s to compile
-``lw_l1.m``     485,718  1,583,045  about 80 s to check, 3 s to compile
+``lw_msg.m``    722,823  3,441,810  about 18 s to check, 5 s to compile
+``lw_l1.m``     485,718  1,583,045  about 74 s to check, 3 s to compile
 =============== ======== ========== ============================================
 
 The figures were measured by ``make model`` on 8 threads. Neither model found an
-error in its final form, and every cover property was hit. Most of the time of
-``lw_l1.m`` goes to the liveness proof, after about 10 s of search. Other jobs shared
-the machine during the run.
+error in its final form, and every cover property was hit. Most of the time of both
+models goes to the liveness proof, after about 4 s of search for ``lw_msg.m`` and 7 s
+for ``lw_l1.m``. Other jobs shared the machine during the run.
 
 What had to be decided
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -119,10 +139,13 @@ These choices are needed for the checks to hold. The specification must keep the
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Other lines, so set conflicts, victim choice and several MSHRs are not modelled.
+* Other lines, apart from one probe or release at a time that shares the channels.
+  Set conflicts, victim choice and several MSHRs are not modelled.
 * The two threads of an L1, the load queue and its ordering flags.
-* The two data beats, hit under fill and critical beat order. The gap between beats is
-  discussed above.
+* The two halves of the line. Both beats carry the whole value, so a beat delivered
+  into the wrong half is not seen. Hit under fill and the critical beat order are
+  left out too.
+* The gap between freeing the MSHR at the last beat and the install.
 * Waits in the probe engine: a line pinned by the drain, a write-back read-out in
   progress and an atomic's line lock (up to 64 cycles). Liveness is proved without
   them.
@@ -165,6 +188,17 @@ Test                                Change and counterexample
 
 A fourth change, an L1 in M answering ProbeAck without data, broke the check that
 the L2 holds the newest value. It needs no test of its own beyond the probe tests.
+The four changes were made again on the model with two GrantData beats, and each gave
+the same kind of failure.
+
+Three changes to the beats also failed in a copy:
+
+* An L1 that installs the line at the first beat lets a store hit between the beats,
+  and the second beat then carries an old value (stale GrantData).
+* An L2 that sends the ReleaseAck of another line without waiting for the second beat
+  puts it between the beats (protocol error at the L1).
+* An L2 that takes the next acquire while the second beat is still on the channel
+  probes the requester before its GrantAck (the probe check fails).
 
 L1 cycle model
 --------------
