@@ -1,23 +1,29 @@
 const
   L1_COUNT:    3;
   VALUE_COUNT: 3;   -- last-written value, wraps
-  GNT_DEPTH:   2;   -- a grant and a ReleaseAck
-  REL_DEPTH:   3;   -- ReleaseData, a probe answer and GrantAck
+  GNT_DEPTH:   3;   -- two GrantData beats and another line's ReleaseAck
+  REL_DEPTH:   4;   -- ReleaseData, a probe answer, GrantAck and another line's message
 
 type
   L1Id:      scalarset(L1_COUNT);
   Value:     0..VALUE_COUNT-1;
   CacheState: enum { ST_I, ST_S, ST_E, ST_M };
   AcquireOp: enum { GET_S, GET_M, UPGRADE };
-  MshrState: enum { MSHR_NONE, MSHR_PEND, MSHR_SENT };
+  MshrState: enum { MSHR_NONE, MSHR_PEND, MSHR_SENT, MSHR_FILL };  -- FILL: first beat taken
   WbbState:  enum { WBB_NONE, WBB_QUEUED, WBB_SENT };
   DirState:  enum { DIR_I, DIR_S, DIR_O };
-  L2Phase:   enum { L2_IDLE, L2_PROBING, L2_GRANTING };
-  GrantKind: enum { GRANT_DATA, GRANT, RELEASE_ACK };
-  ReleaseKind: enum { RELEASE_DATA, PROBE_ACK, PROBE_ACK_DATA, GRANT_ACK };
+  L2Phase:   enum { L2_IDLE, L2_PROBING, L2_BEAT, L2_GRANTING };  -- BEAT: second beat owed
+  GrantKind: enum { GRANT_DATA, GRANT, RELEASE_ACK, OTHER_RELEASE_ACK };
+  ReleaseKind: enum { RELEASE_DATA, PROBE_ACK, PROBE_ACK_DATA, GRANT_ACK,
+                      OTHER_RELEASE_DATA, OTHER_PROBE_ACK };
+  OtherState: enum { OTHER_IDLE, OTHER_PROBED, OTHER_ANSWERED, OTHER_RELEASED,
+                     OTHER_ACK_OWED, OTHER_ACK_SENT };
+
+  Beat:      0..1;
 
   GrantMsg: record
     kind:  GrantKind;
+    beat:  Beat;        -- GrantData only
     state: CacheState;  -- GrantData only
     data:  Value;       -- GrantData only
   end;
@@ -44,6 +50,7 @@ type
     mshr_op:  AcquireOp;
     wbb:      WbbState;
     wbb_data: Value;
+    fill_data: Value;  -- first beat, MSHR_FILL only
   end;
 
 var
@@ -62,15 +69,22 @@ var
   request_op: AcquireOp;
   probed:     array [L1Id] of boolean;
   probe_to_n: boolean;
+  grant_state: CacheState;  -- L2_BEAT only
 
   last:       Value;   -- value of the newest store
 
+  -- One transaction of another line at a time
+  other:       OtherState;
+  other_l1:    L1Id;
+  other_ahead: boolean;  -- its probe is ahead of this line's probe
+
 -- CHANNELS
-procedure PushGrant(i: L1Id; kind: GrantKind; state: CacheState; data: Value);
+procedure PushGrant(i: L1Id; kind: GrantKind; beat: Beat; state: CacheState; data: Value);
 begin
   assert gnt[i].count < GNT_DEPTH "grant channel overflow";
   gnt[i].slot[gnt[i].count].kind := kind;
   if kind = GRANT_DATA then
+    gnt[i].slot[gnt[i].count].beat := beat;
     gnt[i].slot[gnt[i].count].state := state;
     gnt[i].slot[gnt[i].count].data := data;
   end;
@@ -123,6 +137,7 @@ procedure FreeMshr(i: L1Id);
 begin
   l1[i].mshr := MSHR_NONE;
   undefine l1[i].mshr_op;
+  undefine l1[i].fill_data;
 end;
 
 function Dirty(): boolean;
@@ -137,9 +152,28 @@ end;
 
 function GrantInFlight(i: L1Id): boolean;
 begin
-  return exists k: 0..GNT_DEPTH-1 do
-    k < gnt[i].count & gnt[i].slot[k].kind != RELEASE_ACK
+  return l1[i].mshr = MSHR_FILL |
+    exists k: 0..GNT_DEPTH-1 do
+      k < gnt[i].count & (gnt[i].slot[k].kind = GRANT_DATA | gnt[i].slot[k].kind = GRANT)
+    endexists;
+end;
+
+function LineRelease(i: L1Id): boolean;
+begin
+  return exists k: 0..REL_DEPTH-1 do
+    k < rel[i].count & rel[i].slot[k].kind != OTHER_RELEASE_DATA &
+    rel[i].slot[k].kind != OTHER_PROBE_ACK
   endexists;
+end;
+
+function OtherAt(i: L1Id; state: OtherState): boolean;
+begin
+  return other = state & other_l1 = i;
+end;
+
+function Granting(i: L1Id): boolean;
+begin
+  return (phase = L2_BEAT | phase = L2_GRANTING) & requester = i;
 end;
 
 startstate
@@ -151,6 +185,7 @@ begin
     undefine l1[i].mshr_op;
     l1[i].wbb := WBB_NONE;
     undefine l1[i].wbb_data;
+    undefine l1[i].fill_data;
     acq_valid[i] := false;
     undefine acq_op[i];
     prb_valid[i] := false;
@@ -168,6 +203,10 @@ begin
   undefine requester;
   undefine request_op;
   undefine probe_to_n;
+  undefine grant_state;
+  other := OTHER_IDLE;
+  undefine other_l1;
+  undefine other_ahead;
 end;
 
 -- L1 CORE SIDE
@@ -239,6 +278,15 @@ ruleset i: L1Id do
     undefine l1[i].wbb_data;
   end;
 
+  rule "send release of another line"
+    other = OTHER_IDLE & rel[i].count < REL_DEPTH
+  ==>
+  begin
+    PushRelease(i, OTHER_RELEASE_DATA, 0);
+    other := OTHER_RELEASED;
+    other_l1 := i;
+  end;
+
 end;
 
 -- L1 RECEIVE
@@ -251,15 +299,27 @@ ruleset i: L1Id do
   begin
     msg := gnt[i].slot[0];
     PopGrant(i);
+    if l1[i].mshr = MSHR_FILL & msg.kind != GRANT_DATA then
+      error "grant channel message between the beats of a GrantData";
+    end;
     switch msg.kind
     case RELEASE_ACK:
       if l1[i].wbb != WBB_SENT then
         error "ReleaseAck without a sent release";
       end;
       l1[i].wbb := WBB_NONE;
+    case OTHER_RELEASE_ACK:
+      if !OtherAt(i, OTHER_ACK_SENT) then
+        error "ReleaseAck of another line without its release";
+      end;
+      other := OTHER_IDLE;
+      undefine other_l1;
     case GRANT_DATA:
-      if l1[i].mshr != MSHR_SENT then
+      if l1[i].mshr = MSHR_NONE | l1[i].mshr = MSHR_PEND then
         error "GrantData without an acquire";
+      end;
+      if (msg.beat = 0) != (l1[i].mshr = MSHR_SENT) then
+        error "GrantData beat out of order";
       end;
       if msg.data != last then
         error "GrantData carries a stale value";
@@ -268,17 +328,28 @@ ruleset i: L1Id do
         if msg.state != ST_S & msg.state != ST_E then
           error "GetS granted a wrong state";
         end;
-        l1[i].state := msg.state;
-        l1[i].data := msg.data;
-      else
-        if msg.state != ST_M then
-          error "GetM or Upgrade granted without M";
-        end;
-        l1[i].data := msg.data;
-        Store(i);
+      elsif msg.state != ST_M then
+        error "GetM or Upgrade granted without M";
       end;
-      FreeMshr(i);
-      PushRelease(i, GRANT_ACK, 0);
+
+      -- The line is installed at the last beat only.
+      if msg.beat = 0 then
+        l1[i].mshr := MSHR_FILL;
+        l1[i].fill_data := msg.data;
+      else
+        if l1[i].fill_data != last then
+          error "first beat of a GrantData went stale before the install";
+        end;
+        if l1[i].mshr_op = GET_S then
+          l1[i].state := msg.state;
+          l1[i].data := msg.data;
+        else
+          l1[i].data := msg.data;
+          Store(i);
+        end;
+        FreeMshr(i);
+        PushRelease(i, GRANT_ACK, 0);
+      end;
     case GRANT:
       if l1[i].mshr != MSHR_SENT | l1[i].mshr_op != UPGRADE then
         error "Grant without an Upgrade";
@@ -294,7 +365,7 @@ ruleset i: L1Id do
 
   -- A probe is answered from the current state, whatever the MSHR is doing.
   rule "L1 takes probe"
-    prb_valid[i] & rel[i].count < REL_DEPTH
+    prb_valid[i] & rel[i].count < REL_DEPTH & !(OtherAt(i, OTHER_PROBED) & other_ahead)
   ==>
   begin
     if l1[i].state = ST_M then
@@ -317,6 +388,16 @@ ruleset i: L1Id do
     end;
     prb_valid[i] := false;
     undefine prb_to_n[i];
+  end;
+
+  -- Another line is not held, so its answer is always ProbeAck.
+  rule "L1 takes probe of another line"
+    OtherAt(i, OTHER_PROBED) & (other_ahead | !prb_valid[i]) & rel[i].count < REL_DEPTH
+  ==>
+  begin
+    PushRelease(i, OTHER_PROBE_ACK, 0);
+    other := OTHER_ANSWERED;
+    undefine other_ahead;
   end;
 
 end;
@@ -360,7 +441,7 @@ ruleset i: L1Id do
       end;
       l2_data := msg.data;
       dir[i] := DIR_I;
-      PushGrant(i, RELEASE_ACK, ST_I, 0);
+      PushGrant(i, RELEASE_ACK, 0, ST_I, 0);
     case PROBE_ACK, PROBE_ACK_DATA:
       if phase != L2_PROBING | !probed[i] then
         error "probe answer without a probe";
@@ -378,6 +459,17 @@ ruleset i: L1Id do
         dir[i] := DIR_S;
       end;
       probed[i] := false;
+    case OTHER_RELEASE_DATA:
+      if !OtherAt(i, OTHER_RELEASED) then
+        error "release of another line not sent";
+      end;
+      other := OTHER_ACK_OWED;
+    case OTHER_PROBE_ACK:
+      if !OtherAt(i, OTHER_ANSWERED) then
+        error "probe answer of another line without its probe";
+      end;
+      other := OTHER_IDLE;
+      undefine other_l1;
     case GRANT_ACK:
       if phase != L2_GRANTING | requester != i then
         error "GrantAck without a grant";
@@ -400,25 +492,66 @@ begin
   switch request_op
   case GET_S:
     if others then
-      PushGrant(requester, GRANT_DATA, ST_S, l2_data);
+      grant_state := ST_S;
       dir[requester] := DIR_S;
     else
-      PushGrant(requester, GRANT_DATA, ST_E, l2_data);
+      grant_state := ST_E;
       dir[requester] := DIR_O;
     end;
   case GET_M:
-    PushGrant(requester, GRANT_DATA, ST_M, l2_data);
+    grant_state := ST_M;
     dir[requester] := DIR_O;
   case UPGRADE:
     -- The S copy may have been probed away after the Upgrade left, so send the data.
     if dir[requester] = DIR_I then
-      PushGrant(requester, GRANT_DATA, ST_M, l2_data);
+      grant_state := ST_M;
     else
-      PushGrant(requester, GRANT, ST_I, 0);
+      undefine grant_state;
     end;
     dir[requester] := DIR_O;
   endswitch;
+
+  if isundefined(grant_state) then
+    PushGrant(requester, GRANT, 0, ST_I, 0);
+    phase := L2_GRANTING;
+  else
+    PushGrant(requester, GRANT_DATA, 0, grant_state, l2_data);
+    phase := L2_BEAT;
+  end;
+end;
+
+-- Any number of steps may pass before the second beat is sent.
+rule "L2 sends second beat"
+  phase = L2_BEAT & gnt[requester].count < GNT_DEPTH
+==>
+begin
+  PushGrant(requester, GRANT_DATA, 1, grant_state, l2_data);
+  undefine grant_state;
   phase := L2_GRANTING;
+end;
+
+-- L2 FOR ANOTHER LINE
+ruleset i: L1Id do
+
+  rule "L2 probes another line"
+    other = OTHER_IDLE
+  ==>
+  begin
+    other := OTHER_PROBED;
+    other_l1 := i;
+    other_ahead := !prb_valid[i];
+  end;
+
+end;
+
+-- The ReleaseAck may not go between the beats of a GrantData, so it waits for the second.
+rule "L2 acknowledges release of another line"
+  other = OTHER_ACK_OWED & gnt[other_l1].count < GNT_DEPTH &
+  !(phase = L2_BEAT & requester = other_l1)
+==>
+begin
+  PushGrant(other_l1, OTHER_RELEASE_ACK, 0, ST_I, 0);
+  other := OTHER_ACK_SENT;
 end;
 
 -- SAFETY
@@ -443,7 +576,13 @@ invariant "directory covers every copy"
 
 invariant "no probe between a grant and its GrantAck"
   forall i: L1Id do
-    prb_valid[i] -> !GrantInFlight(i) & !(phase = L2_GRANTING & requester = i)
+    prb_valid[i] -> !GrantInFlight(i) & !Granting(i)
+  endforall;
+
+invariant "nothing of the line meets an L1 between the beats"
+  forall i: L1Id do
+    l1[i].mshr = MSHR_FILL ->
+      Granting(i) & !prb_valid[i] & !LineRelease(i) & l1[i].wbb = WBB_NONE
   endforall;
 
 -- PROGRESS
@@ -451,7 +590,7 @@ liveness "every request and release completes"
   forall i: L1Id do
     l1[i].mshr = MSHR_NONE & l1[i].wbb = WBB_NONE & !acq_valid[i] & !prb_valid[i] &
     gnt[i].count = 0 & rel[i].count = 0
-  endforall & phase = L2_IDLE;
+  endforall & phase = L2_IDLE & other = OTHER_IDLE;
 
 -- SCENARIOS REACHED
 cover "probe crosses an outstanding acquire"
@@ -472,4 +611,30 @@ cover "Upgrade answered with GrantData"
   exists i: L1Id do
     gnt[i].count > 0 & gnt[i].slot[0].kind = GRANT_DATA & l1[i].mshr = MSHR_SENT &
     l1[i].mshr_op = UPGRADE
+  endexists;
+
+cover "first beat taken before the second is sent"
+  exists i: L1Id do l1[i].mshr = MSHR_FILL & phase = L2_BEAT endexists;
+
+cover "ReleaseAck to another L1 between the beats"
+  exists i: L1Id do
+    l1[i].mshr = MSHR_FILL &
+    exists j: L1Id do gnt[j].count > 0 & gnt[j].slot[0].kind = RELEASE_ACK endexists
+  endexists;
+
+cover "acquire waits between the beats"
+  exists i: L1Id do l1[i].mshr = MSHR_FILL & exists j: L1Id do acq_valid[j] endexists endexists;
+
+cover "probe of another line waits at an L1 between the beats"
+  exists i: L1Id do l1[i].mshr = MSHR_FILL & OtherAt(i, OTHER_PROBED) endexists;
+
+cover "release of another line in flight from an L1 between the beats"
+  exists i: L1Id do l1[i].mshr = MSHR_FILL & OtherAt(i, OTHER_RELEASED) endexists;
+
+cover "ReleaseAck of another line held back between the beats"
+  phase = L2_BEAT & OtherAt(requester, OTHER_ACK_OWED) & l1[requester].mshr = MSHR_FILL;
+
+cover "ReleaseAck of another line behind the second beat"
+  exists i: L1Id do
+    l1[i].mshr = MSHR_FILL & gnt[i].count = 2 & gnt[i].slot[1].kind = OTHER_RELEASE_ACK
   endexists;
