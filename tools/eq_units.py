@@ -91,12 +91,47 @@ def plan_jobs(units, always_in):
     return jobs
 
 
+# A split unit is proved one level down: its own logic in the unit's job, with its
+# sub-modules as black boxes, and each sub-module instance alone in a job named
+# unit.instance. Synthesis keeps the sub-modules too.
+def split_units(args, units):
+    placed = {instance: module for module, instance in units}
+    found = {}
+    for instance in args.split:
+        if instance not in placed or placed[instance] in args.always_in:
+            raise UnitError(f"{instance} is no unit job that can be split")
+        found[instance] = rtl_units(args.list, placed[instance])
+    return found
+
+
+def container(args, job):
+    # The RTL module and the unit instances whose boxes the job's reference holds.
+    units = rtl_units(args.list, args.top)
+    if "." not in job:
+        return args.top, units, None
+    parent, _ = job.split(".", 1)
+    split = split_units(args, units)
+    if parent not in split:
+        raise UnitError(f"{parent} is not split")
+    return dict((instance, module) for module, instance in units)[parent], split[parent], parent
+
+
+def all_jobs(args, units):
+    split = split_units(args, units)
+    jobs = []
+    for job, modules in plan_jobs(units, args.always_in):
+        jobs.append((job, modules))
+        for module, instance in split.get(job, []):
+            jobs.append((f"{job}.{instance}", [module]))
+    return jobs
+
+
 def command_units(args):
     units = rtl_units(args.list, args.top)
     if args.modules:
-        names = unit_modules(units)
+        names = unit_modules(units + [unit for inner in split_units(args, units).values() for unit in inner])
     elif args.jobs:
-        names = [job for job, _ in plan_jobs(units, args.always_in)]
+        names = [job for job, _ in all_jobs(args, units)]
     else:
         plan_jobs(units, args.always_in)
         names = [module for module in unit_modules(units) if module not in args.always_in]
@@ -202,6 +237,14 @@ def ref_boxes(path, top):
     return boxes
 
 
+def rename_module(lines, name):
+    for number, line in enumerate(lines):
+        match = MODULE_START.match(line)
+        if match:
+            return lines[:number] + [line[:match.start(1)] + name + line[match.end(1):]] + lines[number + 1:]
+    raise UnitError(f"no module header in '{lines[0].strip()}'")
+
+
 def write_netlist(path, header, top_lines, bodies):
     with open(path, "w") as out:
         out.writelines(header)
@@ -216,13 +259,23 @@ def command_inputs(args):
     plan_jobs(units, args.always_in)
     proved = set(args.always_in)
     boxed = {instance: module for module, instance in units if module not in proved}
+    top, built, job = args.top, args.top, TOP_JOB
 
     header, modules, order = split_modules(args.netlist)
     placed = top_units(modules, args.top, units)
-    box_names = ref_boxes(args.ref, args.top)
+    if args.unit:
+        job = args.unit
+        inner = split_units(args, units).get(args.unit)
+        if inner is None:
+            raise UnitError(f"{args.unit} is not split")
+        top, built = dict((instance, module) for module, instance in units)[args.unit], placed[args.unit]
+        units, proved = inner, set()
+        boxed = {instance: module for module, instance in units}
+        placed = top_units(modules, built, units)
+    box_names = ref_boxes(args.ref, top)
 
     # The boxed units keep their instances and pins, under the reference's box names.
-    top_lines = list(modules[args.top])
+    top_lines = rename_module(list(modules[built]), top)
     renamed = set()
     for number, module, instance in instances(top_lines, modules):
         if instance in boxed:
@@ -274,7 +327,7 @@ def command_inputs(args):
     for pin in args.box_pins:
         if boxed and not any(control.endswith(f"/{pin}") for control in controls):
             raise UnitError(f"{args.boxes}: no box has an input {pin}")
-    print(json.dumps({"job": TOP_JOB, "proved": sorted(proved), "boxed": sorted(boxed),
+    print(json.dumps({"job": job, "proved": sorted(proved), "boxed": sorted(boxed),
                       "controls": sorted(set(controls))}))
     return 0
 
@@ -303,18 +356,21 @@ def box_parameters(path):
 
 
 def command_unit(args):
-    units = rtl_units(args.list, args.top)
-    jobs = dict(plan_jobs(units, args.always_in))
+    top_level = rtl_units(args.list, args.top)
+    jobs = dict(all_jobs(args, top_level))
     if args.job not in jobs or args.job == TOP_JOB:
         raise UnitError(f"no unit job {args.job}")
     module = jobs[args.job][0]
+    holder, units, parent = container(args, args.job)
+    instance = args.job.split(".", 1)[1] if parent else args.job
 
-    # Parameters of the instance, from the top job's reference, whose boxes are named by them.
-    box_names = ref_boxes(args.ref, args.top)
-    if args.job not in box_names:
-        raise UnitError(f"{args.ref}: no box for {args.job}")
+    # Parameters of the instance, from the reference of the job that boxes it, whose boxes
+    # are named by them.
+    box_names = ref_boxes(args.ref, holder)
+    if instance not in box_names:
+        raise UnitError(f"{args.ref}: no box for {instance}")
     parameters = box_parameters(args.boxes)
-    box = box_names[args.job]
+    box = box_names[instance]
     if box in parameters:
         if parameters[box][0] != module:
             raise UnitError(f"{args.boxes}: box {box} is a {parameters[box][0]}, not a {module}")
@@ -326,17 +382,14 @@ def command_unit(args):
 
     # The instance's module of the netlist, under the name of the RTL's module.
     header, modules, order = split_modules(args.netlist)
-    placed = top_units(modules, args.top, units)
-    built = placed[args.job]
+    placed = top_units(modules, args.top, top_level)
+    if parent:
+        placed = top_units(modules, placed[parent], units)
+    built = placed[instance]
     kept = reachable(built, modules)
     if module in kept and module != built:
         raise UnitError(f"{args.netlist}: {module} lies below {built}")
-    lines = list(modules[built])
-    for number, line in enumerate(lines):
-        match = MODULE_START.match(line)
-        if match:
-            lines[number] = line[:match.start(1)] + module + line[match.end(1):]
-            break
+    lines = rename_module(list(modules[built]), module)
     bodies = [lines if name == built else modules[name] for name in order if name in kept]
     write_netlist(args.output, header, [], bodies)
 
@@ -433,22 +486,25 @@ def command_job(args):
 # RESULTS TABLE
 def command_table(args):
     units = rtl_units(args.list, args.top)
-    jobs = plan_jobs(units, args.always_in)
+    jobs = all_jobs(args, units)
+    split = split_units(args, units)
     rows = []
     for job, modules in jobs:
         if job == TOP_JOB:
             parts = [args.top] + [instance for module, instance in units if module in modules]
+        elif job in split:
+            parts = [f"{job} ({modules[0]}) with its sub-modules boxed"]
         else:
             parts = [f"{job} ({modules[0]})"]
         rows.append((job, ", ".join(parts)))
     rows.append((WHOLE_JOB, "routed netlist against the synthesized netlist"))
 
     failed = []
-    print(f"{'job':<14}{'result':<10}{'seconds':>9}  proves")
+    print(f"{'job':<18}{'result':<10}{'seconds':>9}  proves")
     for job, proves in rows:
         folder = Path(args.folder) / job
         result, seconds = job_result(folder)
-        print(f"{job:<14}{result:<10}{seconds:>9}  {proves}")
+        print(f"{job:<18}{result:<10}{seconds:>9}  {proves}")
         if result != "pass":
             failed.append(job)
     if failed:
@@ -485,6 +541,7 @@ def main():
         command.add_argument("--list", required=True)
         command.add_argument("--top", required=True)
         command.add_argument("--always-in", nargs="*", default=[])
+        command.add_argument("--split", nargs="*", default=[], help="units proved one level down")
 
     units = commands.add_parser("units", help="list the top's unit modules or the jobs, on one line")
     design_options(units)
@@ -503,6 +560,7 @@ def main():
     inputs.add_argument("--box-pins", nargs="*", default=[])
     inputs.add_argument("--output", required=True)
     inputs.add_argument("--boxes-output", required=True)
+    inputs.add_argument("--unit", help="a split unit, whose sub-modules the job boxes, instead of the top")
     inputs.set_defaults(run=command_inputs)
 
     unit = commands.add_parser("unit", help="write the netlist of one unit job and print its module,"
@@ -510,8 +568,8 @@ def main():
     design_options(unit)
     unit.add_argument("--job", required=True)
     unit.add_argument("--netlist", required=True, help="the hierarchical netlist")
-    unit.add_argument("--ref", required=True, help="the top job's reference, for its box names")
-    unit.add_argument("--boxes", required=True, help="the top job's box file, with the boxes' parameters")
+    unit.add_argument("--ref", required=True, help="the reference that boxes the unit, for its box names")
+    unit.add_argument("--boxes", required=True, help="that reference's box file, with the boxes' parameters")
     unit.add_argument("--clock-pins", nargs="+", required=True)
     unit.add_argument("--output", required=True)
     unit.set_defaults(run=command_unit)

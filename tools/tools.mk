@@ -61,8 +61,10 @@ asap7_libs = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_$(1)_nldm_211120.lib.gz \
 SYNTH_LIBS_WC := $(call asap7_libs,SS)
 SYNTH_LIBS_BC := $(call asap7_libs,FF)
 
-# The modules of the top's instances, which synthesis keeps and eqcheck proves one by one.
-SYNTH_UNITS    = $(shell python3 tools/eq_units.py units --list $(RTL_F) --top $(TOP) --modules)
+# The modules of the top's instances, which synthesis keeps and eqcheck proves one by one,
+# and the sub-modules of the units in EQ_SPLIT, which eqcheck proves one level down.
+EQ_SPLIT      ?= u_lsq
+SYNTH_UNITS    = $(shell python3 tools/eq_units.py units --list $(RTL_F) --top $(TOP) --split $(EQ_SPLIT) --modules)
 
 .PHONY: synth
 
@@ -225,7 +227,7 @@ EQ_LIBS          = $(SYNTH_LIBS_WC)
 EQ_ALWAYS_IN    := lw_rst_sync
 EQ_BOX_PINS     := clk rst_n
 EQ_PERIOD       := $(shell sed -n 's/^create_clock -name clk -period \([0-9.]*\) .*/\1/p' $(SYNTH_SDC))
-EQ_UNITS_ARGS    = --list $(RTL_F) --top $(TOP) --always-in $(EQ_ALWAYS_IN)
+EQ_UNITS_ARGS    = --list $(RTL_F) --top $(TOP) --always-in $(EQ_ALWAYS_IN) --split $(EQ_SPLIT)
 EQ_JOBS          = $(shell python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --jobs) routed
 EQ_JOB_KEYS      = --liberty $(EQ_LIBS) --mode replace --key golden_x=dont_care --key coarse_cells=true \
   --key control_rule=off --threads $(EQ_THREADS) --wall $(EQ_WALL)
@@ -262,11 +264,35 @@ eqcheck-inputs:
 	python3 tools/eq_units.py job --output $$folder/job.yaml --top $(TOP) \
 	  --design in/ref.v,in/units.boxes --design in/net.v,in/units.boxes $(EQ_JOB_KEYS) --clock clk \
 	  --reset rst_n=0 --reset-cycles $(EQ_RESET_CYCLES) --hints in/stages
-	@# unit jobs
-	for job in $(filter-out top routed,$(EQ_JOBS)); do \
+	@# jobs of the split units' own logic, with their sub-modules boxed
+	for job in $(EQ_SPLIT); do \
 	  folder=$(EQ_DIR)/$$job; mkdir -p $$folder/in $$folder/ref; \
 	  unit=$$(python3 tools/eq_units.py unit $(EQ_UNITS_ARGS) --job $$job --netlist $(EQ_HIER) \
 	    --ref $(EQ_DIR)/top/ref/ref.v --boxes $(EQ_DIR)/top/ref/ref.v.boxes --clock-pins $(EQ_BOX_PINS) \
+	    --output /dev/null) || { echo "error: no inputs for $$job" >&2; exit 1; }; \
+	  set -- $$unit; module=$$1; clocked=$$2; shift 2; params="$$*"; \
+	  boxed=$$(python3 tools/eq_units.py units --list $(RTL_F) --top $$module --modules) || exit 1; \
+	  echo "$$job: $$module, clocked $$clocked, parameters $$params, boxed $$boxed"; \
+	  $(GATESYN) ref --top $$module --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) --boxes-by-parameters \
+	    $$params -o $$folder/ref/ref.v --findings $$folder/ref.findings -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 \
+	    || { echo "error: gatesyn ref failed for $$job" >&2; exit 1; }; \
+	  if grep -vE $(EQ_FINDINGS_OK) $$folder/ref.findings; then \
+	    echo "error: findings of a kind the job does not handle in $$job" >&2; exit 1; fi; \
+	  cp $$folder/ref/ref.v $$folder/in/ref.v; \
+	  python3 tools/eq_units.py inputs $(EQ_UNITS_ARGS) --unit $$job --netlist $(EQ_HIER) \
+	    --ref $$folder/in/ref.v --boxes $$folder/ref/ref.v.boxes --liberty-cells $(SRAM_MACRO) \
+	    --box-pins $(EQ_BOX_PINS) --output $$folder/in/net.v --boxes-output $$folder/in/units.boxes \
+	    > $$folder/inputs.json || exit 1; \
+	  if [ $$clocked = 1 ]; then timing="--clock clk --reset rst_n=0 --reset-cycles $(EQ_RESET_CYCLES)"; else timing=""; fi; \
+	  python3 tools/eq_units.py job --output $$folder/job.yaml --top $$module \
+	    --design in/ref.v,in/units.boxes --design in/net.v,in/units.boxes $(EQ_JOB_KEYS) $$timing; \
+	done
+	@# unit jobs, and the sub-module jobs of the split units (unit.instance)
+	for job in $(filter-out top routed $(EQ_SPLIT),$(EQ_JOBS)); do \
+	  folder=$(EQ_DIR)/$$job; mkdir -p $$folder/in $$folder/ref; \
+	  holder=top; case $$job in *.*) holder=$${job%%.*};; esac; \
+	  unit=$$(python3 tools/eq_units.py unit $(EQ_UNITS_ARGS) --job $$job --netlist $(EQ_HIER) \
+	    --ref $(EQ_DIR)/$$holder/ref/ref.v --boxes $(EQ_DIR)/$$holder/ref/ref.v.boxes --clock-pins $(EQ_BOX_PINS) \
 	    --output $$folder/in/net.v) || { echo "error: no inputs for $$job" >&2; exit 1; }; \
 	  set -- $$unit; module=$$1; clocked=$$2; shift 2; params="$$*"; \
 	  echo "$$job: $$module, clocked $$clocked, parameters $$params"; \
