@@ -40,6 +40,7 @@ module lw_mshr_checker #(
     input logic [   2*(MSHR_IDX_W+1)-1:0] occ,
     input logic                           acq_valid,
     input logic [               PA_W-1:0] acq_addr,
+    input logic                           acq_ready,
     input logic [        WBB_ENTRIES-1:0] wbb_valid,
     input logic [ WBB_ENTRIES*LINE_W-1:0] wbb_line,
     input logic                           gnt_valid,
@@ -287,6 +288,41 @@ module lw_mshr_checker #(
   a_acq_not_in_wbb :
   assert property (@(posedge clk) disable iff (!rst_n) acq_valid |-> !acq_in_wbb)
   else $error("lw_mshr: acquire for line %h while a write-back entry holds it", $sampled(acq_addr[PA_W-1:6]));
+
+  // A dirty victim's entry is written at the edge after its choice, so an acquire taken in the
+  // cycle of the choice is checked one cycle later against the entries written at that edge.
+  // An acquire still presented then is left to the check above.
+  logic                   acq_taken_q;
+  logic [     LINE_W-1:0] acq_taken_line_q;
+  logic [WBB_ENTRIES-1:0] wbb_valid_q;
+  logic                   acq_taken_in_new_wbb;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_taken_q      <= 1'b0;
+      acq_taken_line_q <= '0;
+      wbb_valid_q      <= '0;
+    end else begin
+      acq_taken_q      <= acq_valid && acq_ready;
+      acq_taken_line_q <= acq_addr[PA_W-1:6];
+      wbb_valid_q      <= wbb_valid;
+    end
+  end
+
+  always_comb begin
+    acq_taken_in_new_wbb = 1'b0;
+    for (int w = 0; w < WBB_ENTRIES; w++)
+      if (wbb_valid[w] && !wbb_valid_q[w] && wbb_line[w*LINE_W+:LINE_W] == acq_taken_line_q)
+        acq_taken_in_new_wbb = 1'b1;
+  end
+
+  a_acq_not_in_new_wbb :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_taken_q |-> !acq_taken_in_new_wbb)
+  else
+    $error(
+        "lw_mshr: acquire for line %h taken in the cycle its line was chosen as a dirty victim",
+        $sampled(acq_taken_line_q)
+    );
 
   // GRANT BEATS SUNK
   int gnt_wait;
@@ -679,6 +715,7 @@ bind lw_mshr lw_mshr_checker #(
     .occ          (occ),
     .acq_valid    (acq_valid),
     .acq_addr     (acq_addr),
+    .acq_ready    (acq_ready),
     .wbb_valid    (wbb_valid),
     .wbb_line     (wbb_line),
     .gnt_valid    (gnt_valid),
