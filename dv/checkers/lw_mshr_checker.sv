@@ -289,9 +289,9 @@ module lw_mshr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) acq_valid |-> !acq_in_wbb)
   else $error("lw_mshr: acquire for line %h while a write-back entry holds it", $sampled(acq_addr[PA_W-1:6]));
 
-  // A dirty victim's entry is written at the edge after its choice, so an acquire taken in the
-  // cycle of the choice is checked one cycle later against the entries written at that edge.
-  // An acquire still presented then is left to the check above.
+  // The entry of a dirty victim is written at the edge after the victim is chosen. An acquire
+  // taken in the cycle of the choice is therefore checked one cycle later, against the entries
+  // written at that edge. An acquire still presented then is left to the check above.
   logic                   acq_taken_q;
   logic [     LINE_W-1:0] acq_taken_line_q;
   logic [WBB_ENTRIES-1:0] wbb_valid_q;
