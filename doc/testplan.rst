@@ -150,7 +150,10 @@ such an acquire in three ways:
 * The line was granted in E and written since, which the L2 model cannot see. The acquire
   is flagged only when the ReleaseData is presented before the acquire is fully granted.
 * The MSHR checker asserts that no acquire is presented for a line held by a valid
-  write-back entry, which stops the run in the cycle of the acquire.
+  write-back entry, which stops the run in the cycle of the acquire. The entry of a dirty
+  victim is written at the edge after the victim is chosen, so an acquire taken in the
+  cycle of the choice is checked one cycle later against the entries written at that edge
+  (``a_acq_not_in_new_wbb``). An acquire still presented then meets the first check.
 
 ``l2_link_checks`` shows that the checks of a second acquire, of an acquire while the
 ReleaseData is pending, of an acquire of a line granted in M and of a ReleaseData behind an
