@@ -1508,6 +1508,41 @@ module tb_evict;
   endtask
 
   // ==========================================================================
+  // PORT TRACE
+  // ==========================================================================
+  // Every input the testbench drives into the two units is folded into a checksum at each
+  // falling edge out of reset. Two builds that print the same sum and cycle count drove the
+  // same traffic.
+  longint unsigned trace_sum = 64'hCBF2_9CE4_8422_2325;
+  int              trace_cycles = 0;
+
+  function automatic longint unsigned fold(longint unsigned sum, logic [63:0] value);
+    return (sum ^ value) * 64'h0000_0100_0000_01B3;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      logic [2047:0] ports;
+      ports = 2048'({
+        way_mask_t0, way_mask_t1, mshr_floor,
+        vic_req_valid, vic_req_mshr, vic_req_thread, vic_req_set,
+        rsv_valid, rsv_set, rsv_way,
+        drain_pin_valid, drain_pin_set, drain_pin_way,
+        touch_valid, touch_set, touch_way,
+        arr_tag_row, arr_state_row,
+        e_bg_gnt, e_bg_rdata, p_bg_gnt, p_bg_rdata,
+        mnt_rsp_valid, mnt_rsp_hit, mnt_rsp_way, mnt_rsp_state,
+        acq_ready, gnt_valid, gnt_op, gnt_param, gnt_source, gnt_beat, gnt_data,
+        rel_ready, prb_valid, prb_op, prb_addr,
+        m_acq_valid, m_acq_op, m_acq_addr, m_acq_source, m_gnt_ready,
+        m_gack_valid, m_gack_addr, m_gack_source
+      });
+      for (int k = 0; k < 32; k++) trace_sum = fold(trace_sum, ports[k*64+:64]);
+      trace_cycles++;
+    end
+  end
+
+  // ==========================================================================
   // TEST SEQUENCE
   // ==========================================================================
   bit flag;
@@ -1792,6 +1827,8 @@ module tb_evict;
     $display(
         "probe answers: %0d dropped releases, %0d after a started release, %0d with array data",
         n_drops, n_late, n_array_data);
+
+    $display("port trace: %0d cycles, checksum %016h", trace_cycles, trace_sum);
 
     $display("PASS tb_evict");
     $finish;
