@@ -37,6 +37,47 @@ module tb_evict;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
+  // RANDOM STREAMS
+  // Each process that draws stimulus has a stream of its own, seeded from +seed and the
+  // stream number. The simulator's shared generator is not used, because the order in which
+  // processes take from it at one edge changes with build options such as coverage.
+  localparam int STREAM_SEQUENCE = 0;  // test sequence
+  localparam int STREAM_BANKS = 1;  // bank grants
+  localparam int STREAM_MONITOR = 2;  // ReleaseAck delays
+  localparam int STREAM_L2 = 3;  // L2 ready and ReleaseAck data
+  localparam int STREAM_MSHR = 4;  // MSHR stand-in and its grants
+  localparam int STREAM_PROBES = 5;
+  localparam int STREAM_PINS = 6;
+  localparam int STREAMS = 7;
+
+  longint unsigned stream_state[STREAMS];
+  longint unsigned stream_sum  [STREAMS];
+  int              stream_draws[STREAMS];
+
+  // SplitMix64 output mix
+  function automatic longint unsigned mix64(longint unsigned z);
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic void seed_streams(int unsigned seed);
+    for (int k = 0; k < STREAMS; k++) begin
+      stream_state[k] = mix64({32'(seed), 32'(k)});
+      stream_sum[k]   = 64'hCBF2_9CE4_8422_2325;
+      stream_draws[k] = 0;
+    end
+  endfunction
+
+  function automatic int unsigned draw(int stream);
+    longint unsigned value;
+    stream_state[stream] += 64'h9E37_79B9_7F4A_7C15;
+    value = mix64(stream_state[stream]);
+    stream_sum[stream] = (stream_sum[stream] ^ value) * 64'h0000_0100_0000_01B3;
+    stream_draws[stream]++;
+    return value[63:32];
+  endfunction
+
   // CONFIGURATION
   logic [                   7:0] way_mask_t0 = 8'hFF;
   logic [                   7:0] way_mask_t1 = 8'hFF;
@@ -478,8 +519,8 @@ module tb_evict;
       if (p_bg_gnt[b]) p_bg_rdata[b*64+:64] <= a_data[p_bg_set][p_bg_way][b*64+:64];
     end
     if (e_bg_write || p_bg_write) $fatal(1, "read-out client wrote the banks");
-    bg_avail2 <= bg_hold2 ? 8'h00 : 8'($urandom);
-    bg_avail3 <= 8'($urandom);
+    bg_avail2 <= bg_hold2 ? 8'h00 : 8'(draw(STREAM_BANKS));
+    bg_avail3 <= 8'(draw(STREAM_BANKS));
 
     // writes
     if (inv_valid) a_state[inv_set][inv_way] <= LW_ST_I;
@@ -685,10 +726,10 @@ module tb_evict;
     return -1;
   endfunction
 
-  function automatic void push_grant_data(int src, logic [1:0] param, int delay,
+  function automatic void push_grant_data(int stream, int src, logic [1:0] param, int delay,
                                           logic [511:0] line_data);
     gnt_msg_t msg;
-    bit first = 1'($urandom);
+    bit first = 1'(draw(stream));
     msg.op     = LW_GNT_DATA;
     msg.param  = param;
     msg.source = src[3:0];
@@ -701,13 +742,13 @@ module tb_evict;
     gnt_q.push_back(msg);
   endfunction
 
-  function automatic void push_msg(logic [1:0] op, logic [1:0] param, int src, bit beat);
+  function automatic void push_msg(int stream, logic [1:0] op, logic [1:0] param, int src, bit beat);
     gnt_msg_t msg;
     msg.op     = op;
     msg.param  = param;
     msg.source = src[3:0];
     msg.beat   = beat;
-    msg.data   = {8{32'($urandom)}};
+    msg.data   = {8{draw(stream)}};
     msg.due    = cycle;
     gnt_q.push_back(msg);
   endfunction
@@ -999,7 +1040,7 @@ module tb_evict;
             last_rel_line   = rel_addr[43:6];
             last_rel_source = rel_source;
             order_log.push_back(0);
-            rack_due.push_back(cycle + 1 + ($urandom % 8));
+            rack_due.push_back(cycle + 1 + (draw(STREAM_MONITOR) % 8));
             rack_src.push_back(rel_source);
           end
         end else if (rel_op == LW_REL_PACK || rel_op == LW_REL_PACKD) begin
@@ -1084,18 +1125,22 @@ module tb_evict;
   // L2 STAND-IN
   // ==========================================================================
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (gnt_valid && gnt_ready) void'(gnt_q.pop_front());
-      if (!rack_hold && rack_due.size() > 0 && rack_due[0] <= cycle) begin
-        push_msg(LW_GNT_RACK, 2'd0, rack_src[0], 1'b0);
-        void'(rack_due.pop_front());
-        void'(rack_src.pop_front());
-      end
-    end
+    if (rst_n && gnt_valid && gnt_ready) void'(gnt_q.pop_front());
   end
 
+  // ReleaseAcks are queued one time unit after the edge, behind any grant the MSHR stand-in
+  // queued at the edge, so their order does not depend on the order of the processes. The
+  // cycle count has moved on by then, so the due test is one cycle later.
+  bit l2_up = 1'b0;
+
   always @(posedge clk) begin
+    l2_up = rst_n;
     #1;
+    if (l2_up && !rack_hold && rack_due.size() > 0 && rack_due[0] < cycle) begin
+      push_msg(STREAM_L2, LW_GNT_RACK, 2'd0, rack_src[0], 1'b0);
+      void'(rack_due.pop_front());
+      void'(rack_src.pop_front());
+    end
     if (gnt_q.size() > 0 && gnt_q[0].due <= cycle) begin
       gnt_valid  <= 1'b1;
       gnt_op     <= gnt_q[0].op;
@@ -1106,8 +1151,8 @@ module tb_evict;
     end else begin
       gnt_valid <= 1'b0;
     end
-    rel_ready <= ($urandom % 100) < rel_ready_pct;
-    acq_ready <= ($urandom % 100) < 70;
+    rel_ready <= (draw(STREAM_L2) % 100) < rel_ready_pct;
+    acq_ready <= (draw(STREAM_L2) % 100) < 70;
   end
 
   // ==========================================================================
@@ -1160,7 +1205,7 @@ module tb_evict;
         if (sm_st[vic_settled_mshr] != 2)
           $fatal(1, "settle for MSHR %0d not waiting", vic_settled_mshr);
         sm_st[vic_settled_mshr]   = 3;
-        sm_wait[vic_settled_mshr] = $urandom % 6;
+        sm_wait[vic_settled_mshr] = draw(STREAM_MSHR) % 6;
       end
 
       // an MSHR keeps its way until it frees, after the install
@@ -1176,13 +1221,14 @@ module tb_evict;
           else if (!inst_done) begin
             logic [1:0] st;
             inst_done = 1'b1;
-            st = (($urandom % 100) < sm_m_pct) ? LW_ST_M : (($urandom % 2) ? LW_ST_E : LW_ST_S);
+            st = ((draw(STREAM_MSHR) % 100) < sm_m_pct) ? LW_ST_M :
+                 ((draw(STREAM_MSHR) % 2) ? LW_ST_E : LW_ST_S);
             sm_inst_valid <= 1'b1;
             sm_inst_set <= sm_set[m];
             sm_inst_way <= sm_way[m];
-            sm_inst_tag <= {1'b0, 31'($urandom)};
+            sm_inst_tag <= {1'b0, 31'(draw(STREAM_MSHR))};
             sm_inst_state <= st;
-            sm_inst_data <= {16{32'($urandom)}};
+            sm_inst_data <= {16{draw(STREAM_MSHR)}};
             sm_touch_valid[2] <= 1'b1;
             sm_touch_set[2*SET_W+:SET_W] <= sm_set[m];
             sm_touch_way[6+:3] <= sm_way[m];
@@ -1194,10 +1240,10 @@ module tb_evict;
       // new misses
       if (sm_on && sm_new) begin
         for (int m = 0; m < MSHRS; m++) begin
-          if (sm_st[m] == 0 && ($urandom % 100) < 10) begin
+          if (sm_st[m] == 0 && (draw(STREAM_MSHR) % 100) < 10) begin
             sm_st[m]  = 1;
-            sm_thr[m] = 1'($urandom);
-            sm_set[m] = sm_base_set + ($urandom % sm_sets);
+            sm_thr[m] = 1'(draw(STREAM_MSHR));
+            sm_set[m] = sm_base_set + (draw(STREAM_MSHR) % sm_sets);
           end
         end
       end
@@ -1225,10 +1271,10 @@ module tb_evict;
       if (sm_on) begin
         sm_touch_valid[1:0] <= '0;
         for (int k = 0; k < 2; k++) begin
-          if (($urandom % 100) < 40) begin
+          if ((draw(STREAM_MSHR) % 100) < 40) begin
             sm_touch_valid[k] <= 1'b1;
-            sm_touch_set[k*SET_W+:SET_W] <= sm_base_set + ($urandom % sm_sets);
-            sm_touch_way[k*3+:3] <= 3'($urandom);
+            sm_touch_set[k*SET_W+:SET_W] <= sm_base_set + (draw(STREAM_MSHR) % sm_sets);
+            sm_touch_way[k*3+:3] <= 3'(draw(STREAM_MSHR));
           end
         end
       end
@@ -1236,11 +1282,11 @@ module tb_evict;
       // acquires and GrantAcks
       if (m_acq_valid && m_acq_ready) aq_st[m_acq_source] = 2;
       if (m_acq_valid && m_acq_ready && l2_auto) begin
-        if (m_acq_op == LW_ACQ_UPGRADE) push_msg(LW_GNT_GRANT, LW_ST_M, m_acq_source, 1'b0);
+        if (m_acq_op == LW_ACQ_UPGRADE) push_msg(STREAM_MSHR, LW_GNT_GRANT, LW_ST_M, m_acq_source, 1'b0);
         else
-          push_grant_data(m_acq_source,
+          push_grant_data(STREAM_MSHR, m_acq_source,
                           (m_acq_op == LW_ACQ_GETM) ? LW_ST_M : ((cycle % 2) ? LW_ST_S : LW_ST_E),
-                          1 + ($urandom % 12), {16{32'($urandom)}});
+                          1 + (draw(STREAM_MSHR) % 12), {16{draw(STREAM_MSHR)}});
       end
       if (m_gnt_valid && m_gnt_ready && (m_gnt_op == LW_GNT_GRANT || aq_st[m_gnt_source] == 4)) begin
         aq_st[m_gnt_source] = 3;
@@ -1250,10 +1296,10 @@ module tb_evict;
       if (m_gack_valid && m_gack_ready) aq_st[m_gack_source] = 0;
       if (aq_on) begin
         for (int s = 8; s < 16; s++) begin
-          if (aq_st[s] == 0 && ($urandom % 100) < 5) begin
+          if (aq_st[s] == 0 && (draw(STREAM_MSHR) % 100) < 5) begin
             aq_st[s]   = 1;
-            aq_line[s] = {2'b11, 36'($urandom)};
-            aq_op[s]   = 2'($urandom % 3);
+            aq_line[s] = {2'b11, 36'(draw(STREAM_MSHR))};
+            aq_op[s]   = 2'(draw(STREAM_MSHR) % 3);
           end
         end
       end
@@ -1281,7 +1327,7 @@ module tb_evict;
           aq_st[gk_drive] = 6;
         end
       end
-      m_gnt_ready <= ($urandom % 100) < 70;
+      m_gnt_ready <= (draw(STREAM_MSHR) % 100) < 70;
     end
   endtask
 
@@ -1299,9 +1345,9 @@ module tb_evict;
   always @(posedge clk) begin
     if (!rst_n) r_prb_valid <= 1'b0;
     else if (r_prb_valid && prb_ready) r_prb_valid <= 1'b0;
-    else if (r_prb_on && !r_prb_valid && ($urandom % 100) < 3) begin
+    else if (r_prb_on && !r_prb_valid && (draw(STREAM_PROBES) % 100) < 3) begin
       r_prb_valid <= 1'b1;
-      r_prb_op    <= 1'($urandom);
+      r_prb_op    <= 1'(draw(STREAM_PROBES));
       r_prb_addr  <= pick_probe_line();
     end
   end
@@ -1310,26 +1356,28 @@ module tb_evict;
 
   always @(posedge clk) begin
     if (dpin_on && cycle % 7 == 0) begin
-      automatic logic [5:0] s = 6'(sm_base_set + $urandom % sm_sets);
-      automatic logic [2:0] w = 3'($urandom);
-      automatic bit on = ($urandom % 3) == 0;
+      automatic logic [5:0] s = 6'(sm_base_set + draw(STREAM_PINS) % sm_sets);
+      automatic logic [2:0] w = 3'(draw(STREAM_PINS));
+      automatic bit on = (draw(STREAM_PINS) % 3) == 0;
       r_pin_valid <= on && !(probe_pin_valid && probe_pin_set == s && probe_pin_way == w);
       r_pin_set   <= s;
       r_pin_way   <= w;
     end
   end
 
-  // absent lines, lines of the busy sets, and lines waiting in the buffer
+  // Absent lines, lines of the busy sets, and lines waiting in the buffer. The waiting lines
+  // are read from the unit's buffer list, which the monitor holds equal to the reference
+  // records, because the records change in the monitor's process at the same edge.
   function automatic logic [43:0] pick_probe_line();
-    int dice = $urandom % 10;
-    int s = sm_base_set + ($urandom % sm_sets);
-    int w = $urandom % 8;
-    int r = $urandom % RECORDS;
-    if (dice < 4) return {1'b1, 37'($urandom), 6'h0};
+    int dice = draw(STREAM_PROBES) % 10;
+    int s = sm_base_set + (draw(STREAM_PROBES) % sm_sets);
+    int w = draw(STREAM_PROBES) % 8;
+    int r = draw(STREAM_PROBES) % WBB_ENTRIES;
+    if (dice < 4) return {1'b1, 37'(draw(STREAM_PROBES)), 6'h0};
     if (dice < 8) return {a_tag[s][w], 6'(s), 6'h0};
-    for (int k = 0; k < RECORDS; k++) begin
-      if (rec[(r+k)%RECORDS].used && !rec[(r+k)%RECORDS].freed)
-        return {rec[(r+k)%RECORDS].line, 6'h0};
+    for (int k = 0; k < WBB_ENTRIES; k++) begin
+      int e = (r + k) % WBB_ENTRIES;
+      if (wbb_valid[e]) return {wbb_line[e*LINE_W+:LINE_W], 6'h0};
     end
     return {a_tag[s][w], 6'(s), 6'h0};
   endfunction
@@ -1459,10 +1507,10 @@ module tb_evict;
 
   // probe of a line held in the array
   task automatic probe_array_case(logic [1:0] st, bit ton);
-    logic [511:0] data = {16{32'($urandom)}};
-    logic [ 31:0] tag = {1'b0, 31'($urandom)};
+    logic [511:0] data = {16{draw(STREAM_SEQUENCE)}};
+    logic [ 31:0] tag = {1'b0, 31'(draw(STREAM_SEQUENCE))};
     int           s = 40;
-    int           w = $urandom % 8;
+    int           w = draw(STREAM_SEQUENCE) % 8;
     int           prior = n_answers;
     int           ntf0 = n_coh_ntf;
     int           stw0 = n_coh_stw;
@@ -1494,10 +1542,10 @@ module tb_evict;
   // evict a dirty line through a one-way mask
   task automatic evict_dirty(int s, int w, int m, output logic [37:0] line,
                              output logic [511:0] data);
-    logic [31:0] tag = {1'b0, 31'($urandom)};
+    logic [31:0] tag = {1'b0, 31'(draw(STREAM_SEQUENCE))};
     bit          got;
     int          way;
-    data = {16{32'($urandom)}};
+    data = {16{draw(STREAM_SEQUENCE)}};
     line = {tag, 6'(s)};
     install(s, w, tag, LW_ST_M, data);
     way_mask_t0 <= 8'(1 << w);
@@ -1560,12 +1608,12 @@ module tb_evict;
     resets = 0;
     seed   = 32'h1EE3A7D;
     void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
+    seed_streams(seed);
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < 8; w++) begin
-        a_tag[s][w]   = {1'b0, 31'($urandom)};
+        a_tag[s][w]   = {1'b0, 31'(draw(STREAM_SEQUENCE))};
         a_state[s][w] = LW_ST_I;
-        a_data[s][w]  = {16{32'($urandom)}};
+        a_data[s][w]  = {16{draw(STREAM_SEQUENCE)}};
       end
     end
     for (int s = 0; s < 16; s++) begin
@@ -1585,7 +1633,7 @@ module tb_evict;
 
     // VICTIM CHOICE UNDER MASKS, PINS AND RESERVATIONS
     for (int w = 0; w < 8; w++)
-    install(3, w, {1'b0, 31'($urandom)}, (w % 2) ? LW_ST_E : LW_ST_S, '1);
+    install(3, w, {1'b0, 31'(draw(STREAM_SEQUENCE))}, (w % 2) ? LW_ST_E : LW_ST_S, '1);
     way_mask_t0 <= 8'h0F;
     way_mask_t1 <= 8'hF0;
     d_rsv_valid[0] <= 1'b1;
@@ -1599,7 +1647,7 @@ module tb_evict;
       ask_victim(k % 2, 3, k, got, way);
       tick();
     end
-    for (int w = 0; w < 8; w++) install(3, w, {1'b0, 31'($urandom)}, LW_ST_S, '1);
+    for (int w = 0; w < 8; w++) install(3, w, {1'b0, 31'(draw(STREAM_SEQUENCE))}, LW_ST_S, '1);
     way_mask_t0 <= 8'h06;  // both ways blocked
     tick();
     ask_victim(1'b0, 3, 7, got, way);
@@ -1643,14 +1691,14 @@ module tb_evict;
       rack_hold = 1'b1;
       tick(2);
       for (int k = 0; k < 8; k++) begin
-        install(16 + k, 0, {1'b0, 31'($urandom)}, LW_ST_M, {16{32'($urandom)}});
+        install(16 + k, 0, {1'b0, 31'(draw(STREAM_SEQUENCE))}, LW_ST_M, {16{draw(STREAM_SEQUENCE)}});
         way_mask_t1 <= 8'h01;
         tick();
         ask_victim(1'b1, 16 + k, k, got, way);
         if (got) grants_t1++;
       end
       for (int k = 0; k < 8; k++) begin
-        install(32 + k, 0, {1'b0, 31'($urandom)}, LW_ST_M, {16{32'($urandom)}});
+        install(32 + k, 0, {1'b0, 31'(draw(STREAM_SEQUENCE))}, LW_ST_M, {16{draw(STREAM_SEQUENCE)}});
         way_mask_t0 <= 8'h01;
         tick();
         ask_victim(1'b0, 32 + k, 8 + k, got, way);
@@ -1725,10 +1773,10 @@ module tb_evict;
 
     // PROBE WAITS ON A DRAIN PIN
     begin
-      automatic logic [ 31:0] tag = {1'b0, 31'($urandom)};
-      automatic logic [511:0] newer = {16{32'($urandom)}};
+      automatic logic [ 31:0] tag = {1'b0, 31'(draw(STREAM_SEQUENCE))};
+      automatic logic [511:0] newer = {16{draw(STREAM_SEQUENCE)}};
       int                     stw0;
-      install(44, 4, tag, LW_ST_E, {16{32'($urandom)}});
+      install(44, 4, tag, LW_ST_E, {16{draw(STREAM_SEQUENCE)}});
       d_pin_valid <= 1'b1;
       d_pin_set   <= 6'd44;
       d_pin_way   <= 3'd4;
@@ -1750,15 +1798,15 @@ module tb_evict;
     // UNEXPECTED MESSAGES
     u_coh.u_coh_checker.allow_protocol_error = 1'b1;
     prior_err = n_err;
-    push_msg(LW_GNT_DATA, LW_ST_E, 3, 1'b0);  // no acquire
-    push_msg(LW_GNT_RACK, 2'd0, 5, 1'b0);  // no ReleaseData
-    push_msg(LW_GNT_GRANT, LW_ST_M, 9, 1'b0);  // no acquire
-    push_msg(2'd3, 2'd0, 1, 1'b0);  // not a grant opcode
+    push_msg(STREAM_SEQUENCE, LW_GNT_DATA, LW_ST_E, 3, 1'b0);  // no acquire
+    push_msg(STREAM_SEQUENCE, LW_GNT_RACK, 2'd0, 5, 1'b0);  // no ReleaseData
+    push_msg(STREAM_SEQUENCE, LW_GNT_GRANT, LW_ST_M, 9, 1'b0);  // no acquire
+    push_msg(STREAM_SEQUENCE, 2'd3, 2'd0, 1, 1'b0);  // not a grant opcode
     rack_hold = 1'b1;
     prior = n_reldata;
     evict_dirty(23, 2, 7, line, data);
     while (n_reldata == prior) tick();
-    push_msg(LW_GNT_RACK, 2'd0, 8 + last_rel_source, 1'b0);  // source beyond the buffer
+    push_msg(STREAM_SEQUENCE, LW_GNT_RACK, 2'd0, 8 + last_rel_source, 1'b0);  // source beyond the buffer
     tick(10);
     rack_hold = 1'b0;
     wait_drained(500);
@@ -1770,10 +1818,10 @@ module tb_evict;
     aq_op[4]   = LW_ACQ_GETS;
     aq_st[4]   = 1;
     while (aq_st[4] != 2) tick();
-    push_msg(LW_GNT_GRANT, LW_ST_M, 4, 1'b0);  // Grant answers only an Upgrade
-    push_msg(LW_GNT_DATA, LW_ST_E, 4, 1'b1);
-    push_msg(LW_GNT_DATA, LW_ST_E, 4, 1'b1);  // same beat twice
-    push_msg(LW_GNT_DATA, LW_ST_E, 4, 1'b0);
+    push_msg(STREAM_SEQUENCE, LW_GNT_GRANT, LW_ST_M, 4, 1'b0);  // Grant answers only an Upgrade
+    push_msg(STREAM_SEQUENCE, LW_GNT_DATA, LW_ST_E, 4, 1'b1);
+    push_msg(STREAM_SEQUENCE, LW_GNT_DATA, LW_ST_E, 4, 1'b1);  // same beat twice
+    push_msg(STREAM_SEQUENCE, LW_GNT_DATA, LW_ST_E, 4, 1'b0);
     while (aq_st[4] != 3) tick();
     prior = n_answers;
     send_probe(aq_line[4], 1'b1);  // probe between grant and GrantAck
@@ -1800,9 +1848,9 @@ module tb_evict;
         resets++;
       end
       if (c % 2000 == 0) begin
-        way_mask_t0 <= 8'($urandom) | 8'h01;
-        way_mask_t1 <= 8'($urandom) | 8'h80;
-        sm_m_pct = 20 + $urandom % 60;
+        way_mask_t0 <= 8'(draw(STREAM_SEQUENCE)) | 8'h01;
+        way_mask_t1 <= 8'(draw(STREAM_SEQUENCE)) | 8'h80;
+        sm_m_pct = 20 + draw(STREAM_SEQUENCE) % 60;
       end
       tick();
     end
@@ -1828,6 +1876,17 @@ module tb_evict;
         "probe answers: %0d dropped releases, %0d after a started release, %0d with array data",
         n_drops, n_late, n_array_data);
 
+    begin
+      longint unsigned sum;
+      int              draws;
+      sum   = 64'hCBF2_9CE4_8422_2325;
+      draws = 0;
+      for (int k = 0; k < STREAMS; k++) begin
+        sum = fold(sum, stream_sum[k]);
+        draws += stream_draws[k];
+      end
+      $display("stimulus: %0d draws, checksum %016h", draws, sum);
+    end
     $display("port trace: %0d cycles, checksum %016h", trace_cycles, trace_sum);
 
     $display("PASS tb_evict");
