@@ -40,7 +40,10 @@ endmodule
 // FLOP CHECK
 // Bound into every flop cell. Synthesis names each flop after its source register and
 // the kind of register it was, so the flops that the source resets are those whose kind
-// carries a reset value ($_DFF_PN0_, $_DFFE_PN1P_, $_SDFF..., $_DFFSR...).
+// carries an asynchronous reset value ($_DFF_PN0_, $_DFFE_PN1P_, $_DFFSR...). The RTL
+// resets only asynchronously. A synchronous set or clear ($_SDFF...) is data logic that
+// synthesis folded into a register the source leaves without a reset, so it is not
+// checked.
 module gls_flop_check (
   input wire QN
 );
@@ -57,7 +60,7 @@ module gls_flop_check (
       end
     if (start < 0) return 1'b0;
     kind = path.substr(start, path.len() - 1);
-    if (kind.len() >= 5 && (kind.substr(0, 3) == "SDFF" || kind.substr(0, 4) == "DFFSR")) return 1'b1;
+    if (kind.len() >= 5 && kind.substr(0, 4) == "DFFSR") return 1'b1;
     if (kind.len() >= 7 && kind.substr(0, 3) == "DFF_") return kind[6] == "0" || kind[6] == "1";
     if (kind.len() >= 8 && kind.substr(0, 4) == "DFFE_") return kind[7] == "0" || kind[7] == "1";
     return 1'b0;
