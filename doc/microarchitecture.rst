@@ -626,3 +626,85 @@ coherence    probe data                                    probe engine state
 atomics      function per SQ entry, pending atomic,        SQ entry valid, ``pend_valid_q``,
              operands, result, bank way, late answer       ``am_state_q``, ``late_valid``
 ============ ============================================= ===================================
+
+Stride prefetcher
+-----------------
+
+``lw_pf`` trains a stride table per thread on physical lines and queues the lines it
+wants fetched. It is the first part of the prefetcher, built and tested as a unit. Its
+requests are checked against the array, the MSHRs and the write-back buffer, and
+allocated, outside it. Its sizes are in the include file (``LW_PF_*``).
+
+=============== === ============ ==================================================
+Port            Dir Width        Meaning
+=============== === ============ ==================================================
+pf_enable       in  2            per thread, from PF_CTRL
+pf_degree       in  8            DEGREE per thread, 4 bits each, thread 1 high, 1 to 8
+trn_valid       in  2            training event, one per load pipe (pipe 0 low)
+trn_thread      in  2            the event's thread, one bit per pipe
+trn_line        in  2*LINE_W     the event's physical line, pipe 1 high
+trn_useful      in  2            the event is the first demand use of a prefetched line
+req_valid       out 1            a queued request is offered
+req_thread      out 1            its thread
+req_line        out LINE_W       its physical line
+req_ready       in  1            the request is taken in this cycle
+cnt_useful      out 4            useful events of this cycle, 2 bits per thread
+cnt_drop        out 6            requests dropped at the end of this cycle, 3 bits per thread
+=============== === ============ ==================================================
+
+We number lines within a 4 KiB page by ``line[5:0]`` and name the page by the rest of
+the line. Every rule below is per thread, and the two threads share nothing but the
+output port.
+
+Training
+~~~~~~~~
+
+Events are registered on the way in and applied to the table in the next cycle. An
+event of a thread whose enable is low in that cycle is ignored by the table.
+``cnt_useful`` counts, in that same cycle, the registered events with ``trn_useful``
+set, whatever the enable.
+
+A table entry holds a page, ``last`` (the line of the last event), ``stride`` (signed,
+in lines, 0 until the first nonzero delta), a 2-bit confidence and ``front`` (the line
+of the entry's last request). An event looks up its page among the thread's 8 entries.
+
+* On a match, with ``delta = line - last``: a delta of 0 changes nothing. A delta equal
+  to a nonzero stride raises confidence by one, saturating at 3. Any other delta
+  replaces the stride and sets ``front`` to the event's line when confidence is 0, and
+  otherwise lowers confidence by one. In both of these cases ``last`` takes the event's
+  line.
+* Without a match the entry to replace is the invalid entry of lowest index, or else the
+  least recently used one. It takes the page, ``last = front = line``, stride 0 and
+  confidence 0.
+* Every event, match or not, makes its entry the most recently used.
+
+Two events of one thread in one cycle are applied in pipe order: pipe 1's event sees the
+table as pipe 0's event left it, including an entry just allocated for its page.
+
+Issue
+~~~~~
+
+In each cycle, from the table as registered at the start of the cycle, each enabled
+thread may issue one request. An entry can issue when its confidence is 2 or more and
+its stride is nonzero. Its next line is ``base + stride``, where ``base`` is ``front``
+when ``front`` lies at or beyond ``last`` in the stride's direction, and ``last``
+otherwise. It issues that line when the line is in the page (0 to 63) and no more than
+DEGREE strides beyond ``last``. Of the entries that can issue, the one of lowest index
+issues, and its ``front`` becomes the issued line at the end of the cycle. An event that
+replaces the entry or its stride in the same cycle wins, and ``front`` takes the
+event's line.
+
+Queue and output
+~~~~~~~~~~~~~~~~
+
+Each thread has a 4-entry FIFO. An issued line enters at the end of its cycle, unless
+the queue held 4 requests at the start of the cycle, and then it is dropped. A request
+is offered while its thread is enabled, and waits at most 32 cycles: one not taken by
+the end of the 32nd cycle after it entered is dropped. While a thread's enable is low
+its queue is emptied at the end of each cycle, each request counting as a drop, and it
+issues nothing. ``cnt_drop`` counts all three kinds.
+
+``req_valid`` offers the head of one thread's queue. When both threads have a head to
+offer, the thread other than the one last taken is offered (thread 0 first after
+reset). The offered request may change in a cycle where it is not taken. Reset empties
+the table, the queues and the event registers.

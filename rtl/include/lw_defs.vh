@@ -202,3 +202,10 @@ localparam LW_NTF_SOURCES  = 4;
 localparam LW_AMO_HOLD     = 64;   // cycles an LR holds its line against probes
 localparam LW_AMO_LOCK_MAX = 64;   // cycles from lock to unlock
 localparam LW_PRB_WAIT_MAX = 128;  // one hold and one lock
+
+// STRIDE PREFETCHER
+localparam LW_PF_ENTRIES      = 8;   // table entries per thread
+localparam LW_PF_QUEUE        = 4;   // queued requests per thread
+localparam LW_PF_WAIT         = 32;  // cycles a queued request may wait
+localparam LW_PF_DEGREE_RESET = 4'd4;
+localparam LW_PF_DEGREE_MAX   = 4'd8;
