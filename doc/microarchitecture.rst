@@ -671,8 +671,8 @@ of the entry's last request). An event looks up its page among the thread's 8 en
 * On a match, with ``delta = line - last``: a delta of 0 changes nothing. A delta equal
   to a nonzero stride raises confidence by one, saturating at 3. Any other delta
   replaces the stride and sets ``front`` to the event's line when confidence is 0, and
-  otherwise lowers confidence by one. In both of these cases ``last`` takes the event's
-  line.
+  otherwise lowers confidence by one. Whenever the delta is nonzero, ``last`` takes the
+  event's line.
 * Without a match the entry to replace is the invalid entry of lowest index, or else the
   least recently used one. It takes the page, ``last = front = line``, stride 0 and
   confidence 0.
