@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/pf/lw_pf.v
+rtl/pf/lw_pf_table.v
+rtl/pf/lw_pf_queue.v
+dv/unit/pf/tb_pf.sv
