@@ -641,15 +641,15 @@ Port            Dir Width        Meaning
 pf_enable       in  2            per thread, from PF_CTRL
 pf_degree       in  8            DEGREE per thread, 4 bits each, thread 1 high, 1 to 8
 trn_valid       in  2            training event, one per load pipe (pipe 0 low)
-trn_thread      in  2            the event's thread, one bit per pipe
+trn_thread      in  2            the event's thread, one bit per pipe, pipe 0 low
 trn_line        in  2*LINE_W     the event's physical line, pipe 1 high
 trn_useful      in  2            the event is the first demand use of a prefetched line
 req_valid       out 1            a queued request is offered
 req_thread      out 1            its thread
 req_line        out LINE_W       its physical line
 req_ready       in  1            the request is taken in this cycle
-cnt_useful      out 4            useful events of this cycle, 2 bits per thread
-cnt_drop        out 6            requests dropped at the end of this cycle, 3 bits per thread
+cnt_useful      out 4            useful events of this cycle, 2 bits per thread, thread 1 high
+cnt_drop        out 6            requests dropped at the end of this cycle, 3 bits per thread, thread 1 high
 =============== === ============ ==================================================
 
 We number lines within a 4 KiB page by ``line[5:0]`` and name the page by the rest of
@@ -685,12 +685,13 @@ Issue
 ~~~~~
 
 In each cycle, from the table as registered at the start of the cycle, each enabled
-thread may issue one request. An entry can issue when its confidence is 2 or more and
-its stride is nonzero. Its next line is ``base + stride``, where ``base`` is ``front``
-when ``front`` lies at or beyond ``last`` in the stride's direction, and ``last``
-otherwise. It issues that line when the line is in the page (0 to 63) and no more than
-DEGREE strides beyond ``last``. Of the entries that can issue, the one of lowest index
-issues, and its ``front`` becomes the issued line at the end of the cycle. An event that
+thread may issue one request. An entry's next line is ``base + stride``, where ``base``
+is ``front`` when ``front`` lies at or beyond ``last`` in the stride's direction, and
+``last`` otherwise. The entry can issue when its confidence is 2 or more, its stride is
+nonzero, and its next line is in the page (0 to 63) and no further from ``last`` than
+DEGREE times the stride's size. Of the entries that can issue, the one of lowest index
+issues, and its ``front`` becomes the issued line at the end of the cycle. The enable
+and DEGREE are used in the cycle they are given, and DEGREE is 1 to 8. An event that
 replaces the entry or its stride in the same cycle wins, and ``front`` takes the
 event's line.
 
