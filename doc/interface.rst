@@ -696,3 +696,135 @@ cleared. Tags, data and replacement bits are not. The L2 side must be reset toge
 with the block. In the first cycle after the release every ready is high again
 (``disp_ld_ready``, ``iss_ld_ready`` and the others), and a transfer in that cycle is
 taken. Inputs without a ready (flush, commit valid) must be low until then.
+
+Stride prefetcher (specified, not yet in the RTL)
+-------------------------------------------------
+
+This section specifies a stride prefetcher for a later version of the block. The RTL
+does not contain it yet. Until it does, the offsets of PF_CTRL and of the prefetch
+counters are unused offsets, and the other sections describe the block completely. Once
+it is added, the other sections still hold, and with both enable bits of PF_CTRL clear
+(their reset value) the block behaves exactly as they say.
+
+Each thread has its own prefetcher, trained only by the thread's own loads. It follows
+strides in lines within a 4 KiB physical page and asks for lines ahead of the loads, at
+most DEGREE strides beyond the line it last trained on and never outside that page. A
+request that passes its checks takes an MSHR with no target, and that MSHR sends GetS.
+Which lines are asked for, and when, belongs to the microarchitecture (Leeward-LSU
+microarchitecture, section Stride prefetcher). Tests may rely only on the rules below.
+
+Prefetch acquires
+~~~~~~~~~~~~~~~~~
+
+A prefetch acquire follows every rule of the L2 link section. In addition:
+
+* It is a GetS. A prefetch never sends GetM or Upgrade.
+* Its line lies in the 4 KiB physical page of a load of the same thread issued earlier.
+* It is never sent for a line that is in the cache in any state, or held by an MSHR, a
+  fill buffer or a write-back entry. A line chosen as a dirty victim in the cycle that the
+  prefetch looks it up counts as held by a write-back entry.
+* It carries an MSHR index in ``acq_source``, is answered like any GetS (S, E or M), and
+  is installed and acknowledged like any refill. Probes, victim choice and the write-back
+  buffer treat the line and its acquire as they treat those of a demand miss.
+
+Nothing at the ports tells a prefetch acquire from a demand one. A GetS may therefore
+arrive at the L2 with no load, store or atomic waiting for its line.
+
+Loads and order reports
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The prefetcher changes when a load finds its line, never what the load returns. With
+the prefetcher on, every rule of the core ports holds as written. A load returns the
+value that the memory ordering rules give, it is reported on the order violation port
+in the cases listed there and in no others, and it replays only for the causes and under
+the conditions of the outcome list. A line installed by a prefetch can evict another
+line, and that eviction counts for the ordering hazard rule like any other.
+
+Only the choice among allowed outcomes may differ. A load can be answered data where it
+would have missed, or miss by merging into a prefetch MSHR where it would have allocated
+one, and ``mshr_quota`` follows the accounting below. A test can therefore judge load
+values, order reports and replay causes with the same reference model whether the
+prefetcher is on or off, but it cannot expect the same response kinds or cycle counts.
+
+Registers
+~~~~~~~~~
+
+============ ====== ====== ==============================================================
+Register     Offset Access Content
+============ ====== ====== ==============================================================
+PF_CTRL      0x020  RW     bit 0 enable of thread 0, bits 7:4 DEGREE of thread 0, bit 8
+                           enable of thread 1, bits 15:12 DEGREE of thread 1. Reset
+                           0x4040 (both off, DEGREE 4).
+PF_CNT_T0    0x200  WC     thread 0 prefetch counters, 8 bytes apart, in the order below
+PF_CNT_T1    0x220  WC     thread 1 prefetch counters
+============ ====== ====== ==============================================================
+
+DEGREE is 1 to 8. A write of 0 stores 1, and a write of 9 to 15 stores 8. The other bits
+of PF_CTRL read zero and ignore writes. A write of PF_CTRL applies from the cycle after it
+is taken.
+
+The existing counter blocks at 0x100 and 0x180 have 16 slots each, of which 14 are used.
+The two free slots of a block cannot hold three counters, so the prefetch counters get
+blocks of their own at 0x200 and 0x220, and the free slots stay for counters of the
+existing blocks.
+
+===== ======== ========================================================================
+Index Counter  Counts
+===== ======== ========================================================================
+0     sent     prefetch acquires of the thread taken on the acquire channel
+1     useful   prefetched lines first used by a load of the thread, each line once
+2     dropped  prefetch requests of the thread that ended without an MSHR
+===== ======== ========================================================================
+
+The counters behave like the event counters of the existing blocks. They are 64 bits,
+wrap, clear on any write, and count whether or not the enable is set.
+
+A line counts as useful when a load uses it before it leaves the cache: the load is
+answered miss as a target of the line's prefetch MSHR, or answered data read from the
+line in its fill buffer or in the cache. Only the first such load counts, for its own
+thread. A load answered from its thread's stores alone, a store and an atomic do not use
+a line.
+
+A request is dropped when its thread's queue of 4 requests is full, when it has waited 32
+cycles, when its line is found in the cache, an MSHR, a fill buffer or a write-back entry
+at its lookup or at allocation, when the MSHR allocator refuses it, and when its thread's
+enable is cleared while it waits.
+
+Clearing a thread's enable drops its waiting requests and stops its training and its
+new requests. Prefetch MSHRs that the thread already holds send their acquires and
+complete as usual, so prefetch acquires of the thread can still follow the write. A new
+DEGREE applies to requests made after the write. Reset drops every request, frees the
+prefetch MSHRs with the others, returns PF_CTRL to 0x4040 and clears the counters.
+
+MSHR accounting
+~~~~~~~~~~~~~~~
+
+An MSHR allocated for a prefetch request is a prefetch MSHR until it is freed, also after
+loads merge into it. Every other MSHR is a demand MSHR. For a thread t and the other
+thread u, with N = MSHRS and F = MSHR_FLOOR:
+
+* D(t) is the number of demand MSHRs that t holds, P(t) the number of its prefetch MSHRs,
+  and H(t) = D(t) + P(t).
+* The floor reserve of t is R(t) = F - D(t) when that is positive, and 0 otherwise.
+* The free MSHRs number N - H(t) - H(u).
+
+With the prefetcher, the MSHR rule of the Isolation section reads as follows.
+
+* Floor. The floor counts demand MSHRs only. A demand miss of t while D(t) < F is never
+  refused for lack of an MSHR.
+* Cap. The cap of N - F counts demand and prefetch MSHRs together, for demand misses
+  too. Beyond its floor, a demand miss of t takes an MSHR only while H(t) < N - F and the
+  free MSHRs exceed R(u), and not at all while H(t) >= N/2 and the fair-share window of u
+  is open.
+* Prefetch. A prefetch request of t is granted an MSHR only when, after the grant, the
+  free MSHRs still number at least R(t) + R(u) and H(t) is at most N - F, and when the
+  fair-share window of u is closed. A request that is not granted in its cycle is
+  dropped.
+* Fair-share window. The window of a thread is open while a demand miss of that thread
+  was refused an MSHR in the last 64 cycles with the thread holding fewer than N - F.
+  A refused prefetch request never opens it, nor does a demand miss refused at its
+  thread's cap.
+
+A demand miss below its floor can take a thread that holds prefetch MSHRs past N - F.
+This is the only way for a thread to hold more than its cap. The MSHR occupancy counter
+of a thread reads H(t).

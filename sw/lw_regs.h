@@ -46,4 +46,28 @@
 #define LW_STAT_CORE_IF          (1ull << 1)
 #define LW_STATUS_RESET          0ull
 
+/* Stride prefetcher. Specified but not yet in the RTL, so these offsets read zero. */
+#define LW_CSR_PF_CTRL           0x020u
+#define LW_CSR_PF_CNT_T0         0x200u
+#define LW_CSR_PF_CNT_T1         0x220u
+
+#define LW_PF_CNT_SENT           0u
+#define LW_PF_CNT_USEFUL         1u
+#define LW_PF_CNT_DROPPED        2u
+#define LW_PF_CNT_NUM            3u
+
+/* Prefetch counters clear on any write. */
+#define LW_CSR_PF_CNT(thread, index) \
+  (((thread) ? LW_CSR_PF_CNT_T1 : LW_CSR_PF_CNT_T0) + 8u * (uint32_t)(index))
+
+/* PF_CTRL holds a byte per thread, thread 1 above thread 0. DEGREE is 1 to 8, a write of
+   0 stores 1 and a write above 8 stores 8. */
+#define LW_PF_CTRL_EN(thread)    (1ull << (8u * (thread)))
+#define LW_PF_CTRL_DEGREE_SHIFT(thread) (8u * (thread) + 4u)
+#define LW_PF_CTRL_DEGREE_MASK   0xFull
+#define LW_PF_CTRL_RESET         0x4040ull
+#define LW_PF_DEGREE_MIN         1ull
+#define LW_PF_DEGREE_MAX         8ull
+#define LW_PF_DEGREE_RESET       4ull
+
 #endif

@@ -209,3 +209,18 @@ localparam LW_PF_QUEUE        = 4;   // queued requests per thread
 localparam LW_PF_WAIT         = 32;  // cycles a queued request may wait
 localparam LW_PF_DEGREE_RESET = 4'd4;
 localparam LW_PF_DEGREE_MAX   = 4'd8;
+localparam LW_PF_DEGREE_MIN   = 4'd1;
+
+// PREFETCHER REGISTERS
+// Specified for the prefetcher and not yet decoded by the RTL, so these offsets read zero.
+localparam LW_CSR_PF_CTRL      = 12'h020;
+localparam LW_CSR_PF_CNT_T0    = 12'h200;  // thread 0 prefetch counter block
+localparam LW_CSR_PF_CNT_T1    = 12'h220;  // thread 1 prefetch counter block
+localparam LW_PF_CNT_SENT      = 2'd0;     // counter index inside a block, 8 bytes apart
+localparam LW_PF_CNT_USEFUL    = 2'd1;
+localparam LW_PF_CNT_DROPPED   = 2'd2;
+localparam LW_PF_CNT_NUM       = 3;
+localparam LW_PF_CTRL_THREAD_W = 8;        // PF_CTRL bits per thread, thread 1 above thread 0
+localparam LW_PF_CTRL_EN       = 0;        // bit offsets inside a thread's field
+localparam LW_PF_CTRL_DEGREE   = 4;
+localparam LW_PF_CTRL_RESET    = 16'h4040;
