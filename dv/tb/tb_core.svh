@@ -683,6 +683,7 @@ class tb_core;
         note_atomic_write(op);
       end
     endcase
+    m.line_written(op.pa >> 6, op.last_issue, cycle, op.kind == K_AMO || (op.kind == K_SC && data == 0));
   endfunction
 
   // An SC or AMO write is the thread's last store to its bytes for the final image check.

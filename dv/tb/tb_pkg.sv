@@ -269,6 +269,13 @@ class tb_model;
   int beat_last[longint unsigned];   // last grant beat of a line
   bit hazard_check;                  // set by an L2 model that reports its grant beats
   longint unsigned drained_lines[$];  // lines known to be written, for coverage
+  int first_undrained[longint unsigned];  // (line << 1) | thread, first commit not known to be written
+
+  // writes into the L1's copy of a line, each somewhere after since and by now
+  longint unsigned written_line[$];
+  int written_since[$];
+  int written_now[$];
+  bit written_sure[$];   // clear for an LR or a failed SC, which may still have dirtied the line
 
   function new();
     for (int t = 0; t < 2; t++) begin
@@ -395,6 +402,8 @@ class tb_model;
     foreach (undrained[k]) begin
       if (int'(k & 1) != t || undrained[k] >= now) continue;
       if (hazard_check) drained_lines.push_back(k >> 1);
+      line_written(k >> 1, first_undrained.exists(k) ? first_undrained[k] : undrained[k], now, 1);
+      if (first_undrained.exists(k)) first_undrained.delete(k);
       line_taken(k >> 1, 1 - t, undrained[k], now, 2,
                  $sformatf("thread %0d store to the line committed in cycle %0d and written by cycle %0d", t, undrained[k], now));
       undrained.delete(k);
@@ -438,6 +447,11 @@ class tb_model;
     undrained.delete();
     own_commit.delete();
     drained_lines.delete();
+    first_undrained.delete();
+    written_line.delete();
+    written_since.delete();
+    written_now.delete();
+    written_sure.delete();
     drained_at[0] = -1000;
     drained_at[1] = -1000;
   endfunction
@@ -453,8 +467,20 @@ class tb_model;
   endfunction
 
   function void own_store(int t, longint unsigned pa, int n, int now);
-    undrained[((pa >> 6) << 1) | longint'(t)] = now;
+    longint unsigned key;
+    key = ((pa >> 6) << 1) | longint'(t);
+    if (!first_undrained.exists(key)) first_undrained[key] = now;
+    undrained[key] = now;
     for (int i = 0; i < n; i++) own_commit[((pa + longint'(i)) << 1) | longint'(t)] = now;
+  endfunction
+
+  // Passed to the L2 model, which judges write-backs by them.
+  function void line_written(longint unsigned line, int since, int now, bit sure);
+    if (!hazard_check) return;
+    written_line.push_back(line);
+    written_since.push_back(since);
+    written_now.push_back(now);
+    written_sure.push_back(sure);
   endfunction
 
   // A byte may still sit in the thread's committed store buffer.
@@ -670,6 +696,15 @@ class tb_l2;
   tb_probe cov_probes[$];
   bit dirty_known[longint unsigned];  // held in M by a grant or a write seen completed
 
+  // write-back checks
+  int data_moved[longint unsigned];   // last grant, ReleaseData or probe answer of a line
+  int wb_owed[longint unsigned];      // cycle by which the L1 wrote its copy, nothing moved since
+  int e_grant[longint unsigned];      // the line's last move was a GrantData with E, in this cycle
+  bit e_written[longint unsigned];    // a write may have followed that grant
+  longint unsigned clean_rel_line[$]; // ReleaseData of an E line with no write yet seen after the grant
+  int clean_rel_grant[$];
+  int clean_rel_cycle[$];
+
   function new(tb_model mm);
     m = mm;
     m.hazard_check = 1;
@@ -699,6 +734,13 @@ class tb_l2;
     d_acq_ready = 0; d_gnt_valid = 0; d_gnt_op = 0; d_gnt_param = 0; d_gnt_source = 0; d_gnt_beat = 0;
     d_gnt_data = '0; d_rel_ready = 0; d_prb_valid = 0; d_prb_op = 0; d_prb_addr = 0;
     release_seen_valid.delete();
+    data_moved.delete();
+    wb_owed.delete();
+    e_grant.delete();
+    e_written.delete();
+    clean_rel_line.delete();
+    clean_rel_grant.delete();
+    clean_rel_cycle.delete();
   endfunction
 
   function bit [511:0] rd_line(longint unsigned line);
@@ -839,9 +881,52 @@ class tb_l2;
     h_rel_beat = s_rel_beat; h_rel_data = s_rel_data;
   endfunction
 
+  // WRITE-BACK CHECKS
+  // The reference model reports each store, SC and AMO as a window in which it wrote. A write
+  // after the line's last move leaves the L1 owing a write-back, and a ReleaseData of a line
+  // granted in E with no write after that grant was owed before it. Writes are known only at
+  // the thread's next FENCE or atomic answer, so the second verdict waits for the final drain.
+  function void line_moved(longint unsigned line, bit granted_e);
+    data_moved[line] = cycle;
+    if (wb_owed.exists(line)) wb_owed.delete(line);
+    if (e_written.exists(line)) e_written.delete(line);
+    if (granted_e) e_grant[line] = cycle;
+    else if (e_grant.exists(line)) e_grant.delete(line);
+  endfunction
+
+  function void take_writes();
+    while (m.written_line.size() > 0) begin
+      longint unsigned line;
+      int since, now;
+      bit sure;
+      line = m.written_line.pop_front();
+      since = m.written_since.pop_front();
+      now = m.written_now.pop_front();
+      sure = m.written_sure.pop_front();
+      if (sure && get_dir(line) == 2 && data_moved.exists(line) && data_moved[line] < since) wb_owed[line] = now;
+      if (e_grant.exists(line) && now >= e_grant[line]) e_written[line] = 1;
+      for (int i = clean_rel_line.size() - 1; i >= 0; i--)
+        if (clean_rel_line[i] == line && since <= clean_rel_cycle[i] && now >= clean_rel_grant[i]) begin
+          clean_rel_line.delete(i);
+          clean_rel_grant.delete(i);
+          clean_rel_cycle.delete(i);
+        end
+    end
+  endfunction
+
+  function void check_clean_releases();
+    foreach (clean_rel_line[i])
+      protocol($sformatf("ReleaseData for line %h first presented in cycle %0d, granted in E in cycle %0d and not written since, so it was owed when the line was acquired",
+                         clean_rel_line[i] << 6, clean_rel_cycle[i], clean_rel_grant[i]));
+    clean_rel_line.delete();
+    clean_rel_grant.delete();
+    clean_rel_cycle.delete();
+  endfunction
+
   // OBSERVE ONE CYCLE
   function void observe();
     check_held();
+    take_writes();
     // acquire
     if (s_acq_valid && !d_acq_ready) trace(s_acq_addr >> 6, $sformatf("acquire op %0d source %0d presented, not taken", s_acq_op, s_acq_source));
     if (s_acq_valid && d_acq_ready) accept_acquire();
@@ -858,6 +943,12 @@ class tb_l2;
       if (!rel_pending.exists(s_rel_addr >> 6)) trace(s_rel_addr >> 6, $sformatf("ReleaseData presented, source %0d", s_rel_source));
       if (!rel_noted.exists(s_rel_addr >> 6)) begin
         rel_noted[s_rel_addr >> 6] = 1;
+        if (e_grant.exists(s_rel_addr >> 6) && !e_written.exists(s_rel_addr >> 6)) begin
+          clean_rel_line.push_back(s_rel_addr >> 6);
+          clean_rel_grant.push_back(e_grant[s_rel_addr >> 6]);
+          clean_rel_cycle.push_back(cycle);
+        end
+        line_moved(s_rel_addr >> 6, 0);
         m.line_taken(s_rel_addr >> 6, -1, cycle, cycle, 1, $sformatf("line evicted, ReleaseData presented in cycle %0d", cycle));
       end
       rel_pending[s_rel_addr >> 6] = 1;
@@ -909,6 +1000,9 @@ class tb_l2;
     // An M line leaves only by ReleaseData or a probe answer, and the answer may still be on its way.
     if (s_acq_op != LW_ACQ_UPGRADE && held_in_m.exists(line) && probe_out_line(line) == null)
       protocol($sformatf("acquire for line %h granted in M with no ReleaseData", line << 6));
+    if (s_acq_op != LW_ACQ_UPGRADE && wb_owed.exists(line) && probe_out_line(line) == null)
+      protocol($sformatf("acquire for line %h written by cycle %0d with no ReleaseData or probe answer since",
+                         line << 6, wb_owed[line]));
     d = get_dir(line);
     // A line acquired from I that the directory still gives to this L1 was dropped silently.
     if (s_acq_op != LW_ACQ_UPGRADE && d != 0)
@@ -1005,6 +1099,7 @@ class tb_l2;
     end
     if (dd != 0) dir[line] = (param == 1) ? 1 : 0;
     if (held_in_m.exists(line)) held_in_m.delete(line);
+    line_moved(line, 0);
     p.answer_op = op; p.answer_param = param; p.answer_cycle = cycle;
     m.line_lost(line, p.sent_cycle, cycle, $sformatf("probe sent in cycle %0d and answered in cycle %0d", p.sent_cycle, cycle), SC_PROBE);
     if (dirty_known.exists(line)) dirty_known.delete(line);
@@ -1035,6 +1130,7 @@ class tb_l2;
       dir[g_acq.line] = 2;
       dirty_known[g_acq.line] = 1;
       held_in_m[g_acq.line] = 1;
+      line_moved(g_acq.line, 0);
       g_busy = 0;
       return;
     end
@@ -1054,6 +1150,7 @@ class tb_l2;
       g_acq.last_beat_cycle = cycle;
       dir[g_acq.line] = (g_acq.param == 1) ? 1 : 2;
       granted_ever[g_acq.line] = 1;
+      line_moved(g_acq.line, g_acq.param == 2);
       if (g_acq.param == 3) begin
         dirty_known[g_acq.line] = 1;
         held_in_m[g_acq.line] = 1;

@@ -107,6 +107,7 @@ task automatic t_l2_link_checks();
   tb_acq a;
   tb_probe p;
   longint unsigned x;
+  int since;
   x = 64'h3_0000 >> 6;
 
   // LEGAL SEQUENCES
@@ -228,6 +229,62 @@ task automatic t_l2_link_checks();
   link_acquire(s, LW_ACQ_GETM, x, 3);
   link_cycle(s);
   link_expect(s, "GetM of a line upgraded to M, no ReleaseData", "granted in M with no ReleaseData");
+
+  // WRITES INTO A LINE GRANTED IN E
+  // The reference model's write windows are given by hand here.
+  s = link_model();
+  link_hold_line(s, LW_ACQ_GETS, x, 2, "E line written");
+  s.m.line_written(x, s.cycle, s.cycle + 1, 1);
+  link_idle(s, 2);
+  link_acquire(s, LW_ACQ_GETS, x, 3);
+  link_cycle(s);
+  link_expect(s, "GetS of an E line written since its grant, no ReleaseData", "with no ReleaseData or probe answer since");
+
+  s = link_model();
+  link_hold_line(s, LW_ACQ_GETS, x, 2, "E line written and released");
+  s.m.line_written(x, s.cycle, s.cycle + 1, 1);
+  link_idle(s, 2);
+  link_release_data(s, x, 5);
+  link_idle(s, s.rack_lat + 4);
+  link_acquire(s, LW_ACQ_GETS, x, 3);
+  link_cycle(s);
+  s.check_clean_releases();
+  link_expect(s, "GetS of an E line written since its grant, after its ReleaseAck", "");
+
+  // A window that opens before the grant may belong to the copy before it.
+  s = link_model();
+  since = s.cycle;
+  link_hold_line(s, LW_ACQ_GETS, x, 2, "E line written across its grant");
+  s.m.line_written(x, since, s.cycle, 1);
+  link_idle(s, 2);
+  link_acquire(s, LW_ACQ_GETS, x, 3);
+  link_cycle(s);
+  link_expect(s, "GetS of an E line whose write window opens before its grant", "");
+
+  s = link_model();
+  link_hold_line(s, LW_ACQ_GETS, x, 2, "E line under an LR");
+  s.m.line_written(x, s.cycle, s.cycle + 1, 0);
+  link_idle(s, 2);
+  link_acquire(s, LW_ACQ_GETS, x, 3);
+  link_cycle(s);
+  link_expect(s, "GetS of an E line after an LR or a failed SC", "");
+
+  s = link_model();
+  link_hold_line(s, LW_ACQ_GETS, x, 2, "E line released unwritten");
+  link_release_data(s, x, 5);
+  link_idle(s, s.rack_lat + 4);
+  s.check_clean_releases();
+  link_expect(s, "ReleaseData of an E line not written since its grant", "not written since");
+
+  s = link_model();
+  link_hold_line(s, LW_ACQ_GETS, x, 2, "E line released, its write known later");
+  since = s.cycle;
+  link_release_data(s, x, 5);
+  link_idle(s, s.rack_lat + 4);
+  s.m.line_written(x, since, s.cycle, 1);
+  link_cycle(s);
+  s.check_clean_releases();
+  link_expect(s, "ReleaseData of an E line written after its grant, the write known after the release", "");
 endtask
 
 task automatic run_link_test(string name, output bit found);

@@ -807,6 +807,7 @@ module tb_top;
     void'(fence(1));
     wait_core_idle("drain fence");
     wait_l2_quiet(64);
+    l2.check_clean_releases();
     if (counters) begin
       check_occupancy_zero();
       check_counters();
