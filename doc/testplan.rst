@@ -121,16 +121,19 @@ each thread or a virtual core writes. It predicts or checks the following.
 The L2 model flags as a protocol error: an acquire source reused before the last beat of
 its grant, a second acquire for a line whose acquire is not fully granted, an acquire while
 the line's ReleaseData is pending (also when a probe of that line is in flight), a GetS or
-GetM for a line granted in M with no ReleaseData or probe answer since, a ReleaseData first
-presented while an acquire of its line is presented or not fully granted, an Upgrade for a
-line granted in E or M, ReleaseData for a line not held in E or M or with a reused source,
-ProbeAckData for a line not held in E or M, a probe answer with no probe outstanding or
-with the wrong param, a second beat out of order, and a GrantAck that matches no finished
-grant by line address or carries another source. It also checks that an acquire or release
-message, once valid, stays unchanged until it is taken, and that a probe taken after the
-line's ReleaseData started is answered with ProbeAck only after that ReleaseData completed.
-The L2 itself never probes a line between its grant and the GrantAck, and grants a line
-again only after that GrantAck.
+GetM for a line granted in M with no ReleaseData or probe answer since, a GetS or GetM for
+a line that the reference model saw written after the line's last grant, ReleaseData or
+probe answer with none of them since, a ReleaseData first presented while an acquire of its
+line is presented or not fully granted, an Upgrade for a line granted in E or M,
+ReleaseData for a line not held in E or M or with a reused source, ProbeAckData for a line
+not held in E or M, a probe answer with no probe outstanding or with the wrong param, a
+second beat out of order, and a GrantAck that matches no finished grant by line address or
+carries another source. After the final drain it also flags a ReleaseData of a line granted
+in E that no write can have followed. It checks that an acquire or release message, once
+valid, stays unchanged until it is taken, and that a probe taken after the line's
+ReleaseData started is answered with ProbeAck only after that ReleaseData completed. The L2
+itself never probes a line between its grant and the GrantAck, and grants a line again only
+after that GrantAck.
 
 The testbench also checks in every top-level run that ``gnt_ready`` follows registered
 state only. One time step after each falling clock edge it inverts ``gnt_valid``, replaces
@@ -140,24 +143,44 @@ values, lets the design settle and reports a protocol error of the L2 model if
 rising edge. The replacement values come from a generator of their own, so the tests'
 random streams are unchanged.
 
-The L1 must not acquire a line while it still owes a release of it, and the L2 model sees
-such an acquire in three ways:
+The L1 must not acquire a line while it still owes a release of it, and the testbench sees
+such an acquire in five ways:
 
 * The line was granted in M (GrantData with M, or Grant for an Upgrade). The L1 gives an M
   line up only with ReleaseData or a probe answer, so the acquire itself is flagged. A probe
   answer may reach the L2 after an acquire that the L1 sent later, so this check is skipped
   while a probe of the line is in flight.
-* The line was granted in E and written since, which the L2 model cannot see. The acquire
-  is flagged only when the ReleaseData is presented before the acquire is fully granted.
+* The line was granted in E and written since. The L2 model cannot see the write, so the
+  reference model reports each write with the window in which it happened. For a store the
+  window runs from its commit (the first commit of its thread to the line since the
+  thread's last FENCE or atomic answer) to the thread's next FENCE commit or atomic answer,
+  and for an SC or AMO from its issue to its answer. A write whose window opens after the
+  line's last grant, ReleaseData or probe answer went into the copy that the L1 still holds,
+  so a GetS or GetM of the line before its ReleaseData or a probe answer is flagged, with
+  the same exception for a probe in flight. A window that opens earlier may belong to an
+  older copy and is not counted.
+* A ReleaseData first presented while an acquire of its line is presented or not fully
+  granted is flagged at once.
+* A ReleaseData presented after the grant of a line granted in E needs a write after that
+  grant. Writes are known only when their window closes, so such a ReleaseData is held and
+  judged after the final FENCEs. It is flagged when no window of the line opens by the
+  ReleaseData and closes at or after the grant. Here an LR and a failed SC count as writes,
+  because they may leave the line dirty.
 * The MSHR checker asserts that no acquire is presented for a line held by a valid
   write-back entry, which stops the run in the cycle of the acquire. The entry of a dirty
   victim is written at the edge after the victim is chosen, so an acquire taken in the
   cycle of the choice is checked one cycle later against the entries written at that edge
   (``a_acq_not_in_new_wbb``). An acquire still presented then meets the first check.
 
+None of these checks assumes that a GetS has a load behind it. The L2 model takes a GetS
+for any line that the link rules allow, and nothing in the reference model ties a load to
+an acquire, so a prefetch acquire needs no change to either.
+
 ``l2_link_checks`` shows that the checks of a second acquire, of an acquire while the
-ReleaseData is pending, of an acquire of a line granted in M and of a ReleaseData behind an
-outstanding acquire fire on faulty sequences and stay quiet on legal ones.
+ReleaseData is pending, of an acquire of a line granted in M or of an E line written since
+its grant, of a ReleaseData behind an outstanding acquire and of a ReleaseData of an E line
+not written since its grant fire on faulty sequences and stay quiet on legal ones. It gives
+the write windows by hand, because its spare L2 model has no core behind it.
 
 These checks were also run against deliberate test bugs, each applied to a copy and never
 committed. The first is in the RTL: an MSHR sends its acquire while a write-back entry
@@ -407,9 +430,14 @@ l2_link_checks               a spare L2 model driven with fixed link sequences a
                              A second acquire while the first waits and one between its grant
                              beats, a GetS before the ReleaseAck with and without a probe of
                              the line in flight, a GetS presented before, in the cycle of, or
-                             held back by the L2 across the ReleaseData, and a GetS or GetM of
-                             a line granted or upgraded to M with no ReleaseData must each give
-                             exactly the expected error
+                             held back by the L2 across the ReleaseData, a GetS or GetM of
+                             a line granted or upgraded to M with no ReleaseData, a GetS of an
+                             E line written since its grant with no ReleaseData, and a
+                             ReleaseData of an E line not written since its grant must each
+                             give exactly the expected error. The same E line after its
+                             ReleaseAck, with its write window opening before the grant,
+                             after an LR, or with its write known only after the ReleaseData
+                             gives none
 ============================ ===================================================================
 
 Spike replay
@@ -1473,6 +1501,65 @@ The litmus part of that run did not build, because the shared disk was full at t
 ``make litmus`` was then run on its own with the ROB id limit in place, and all 14 long
 runs passed. The litmus results above come from that run.
 
+Stride prefetcher tests (planned)
+---------------------------------
+
+The stride prefetcher is specified in the interface specification (section Stride
+prefetcher) but is not in the RTL yet, so none of the tests below exists. They are the
+top-level tests we plan for it. Every existing test keeps both enables at their reset
+value, so the tests that count acquires (``miss_refill``, ``coalesce``, ``store_miss_getm``
+and others) stay exact.
+
+============================ ===================================================================
+Test                         Scenario and the check that judges it
+============================ ===================================================================
+pf_dense_stream              one thread streams dense 8-byte unit-stride loads over 64 KiB
+                             against the 24-cycle L2, once with the prefetcher off and once
+                             on at DEGREE 8. The load rate counted on the response ports in
+                             the steady window must reach 1.5 times the rate without it.
+                             Values by the reference model, the sent and useful counters
+                             against the GetS count and the loads answered data
+pf_negative_stride           the same stream descending. Every GetS with no load waiting for
+                             its line must lie in the stream's page below the lines loaded so
+                             far, and the useful counter must rise. Values by the reference
+                             model
+pf_victim_same_cycle         a miss to Y chooses dirty X as its victim in the cycle a prefetch
+                             looks X up, swept over the offsets around that cycle. Judged by
+                             the L2 model's acquire checks (release pending, written since its
+                             grant or granted in M, ReleaseData behind an outstanding acquire,
+                             ReleaseData of an E line not written), the MSHR checker's
+                             ``a_acq_not_in_wbb`` and ``a_acq_not_in_new_wbb``, the values of
+                             later loads of X and the final image
+pf_merge_install             a demand load merges into a targetless prefetch MSHR in the cycle
+                             its last beat is installed, placed as in ``merge_last_beat``.
+                             Judged by the core model's rule of one late answer per miss, the
+                             MSHR checker's target checks (a target never answered, GrantAck
+                             while a target waits) and the watchdog
+pf_probe_cross_ton           probe toN of a line whose prefetch GetS is taken and not yet
+                             granted. Judged by the L2 model's probe answer checks (answer
+                             from the current state, param), the grant answering the acquire
+                             afterwards and the values of later loads
+pf_probe_cross_tos           the same with probe toS
+pf_reserve_refusal           thread 1 holds 12 MSHRs and keeps missing while thread 0's
+                             prefetches are refused, because the 4 free MSHRs are thread 0's
+                             floor reserve (its dropped counter rises). Thread 1's acquires
+                             outstanding on the link must stay above 8 in the 64 cycles after
+                             each refusal, where a fair-share window would hold it to 8
+pf_enable_clear              PF_CTRL is cleared while thread 0 has requests queued and prefetch
+                             MSHRs in flight. The GetS with no load waiting that follow the
+                             write must number at most the thread's MSHR occupancy at the
+                             write, each granted and acknowledged under the L2 model's checks.
+                             Dropped counter, watchdog and values by the reference model
+pf_reset_mid                 reset while prefetch GetS are outstanding, and a load issued in
+                             the first cycle after the release. Judged by the quiet check
+                             during reset, the load taken and answered in that cycle plus 4,
+                             PF_CTRL reading 0x4040 and the prefetch counters zero afterwards,
+                             and the L2 model's checks on the acquires after reset
+random_pf1 to random_pf4     the traffic of ``random_s1`` to ``random_s4`` with both
+                             prefetchers on at random DEGREE. Every check of the reference
+                             model and the L2 model, the final image and the event counters
+============================ ===================================================================
+
 Not covered yet
 ---------------
 
@@ -1487,6 +1574,11 @@ Not covered yet
   the hold again while its drop count still passes.
 * ``lrsc_spin_probe`` stops at a watchdog of 200,000 cycles. The specification states no
   cycle bound for a spin of this size, only the per-probe wait of 128 cycles.
+* An acquire of a line granted in E while its write-back is owed is caught by the write
+  windows only when a window of the line opens after its last grant and closes before the
+  acquire, or when the ReleaseData comes before the new grant. A write window that spans
+  the new grant leaves the later ReleaseData unjudged, and the stale grant is then caught
+  only through load values and the final image.
 * Ordering-hazard reports are required only in the windows the ports show. After a clean
   eviction of a line that is not acquired again while the older load waits, a write by the
   other thread's SC or AMO, or for a load that may have read its own thread's stores, a
