@@ -1510,6 +1510,15 @@ top-level tests we plan for it. Every existing test keeps both enables at their 
 value, so the tests that count acquires (``miss_refill``, ``coalesce``, ``store_miss_getm``
 and others) stay exact.
 
+The prefetcher's training and request unit ``lw_pf`` exists and is not wired into the
+block. Its unit bench ``tb_pf`` compares its outputs every cycle with a model written from
+the microarchitecture note (Stride prefetcher), through directed sequences for strides of
++1, -1, +3 and -5 lines, page ends, DEGREE 1 to 8, LRU replacement, two events a cycle,
+a cleared enable, full queues, requests that wait 32 cycles and reset, and a random phase
+of 60,000 cycles. It fails when any of its 36 cover counters is zero. A copy of the bench
+whose model issues from the highest entry instead of the lowest failed on its first
+sequence with two events on two pages.
+
 ============================ ===================================================================
 Test                         Scenario and the check that judges it
 ============================ ===================================================================
