@@ -1516,7 +1516,7 @@ the microarchitecture note (Stride prefetcher), through directed sequences for s
 +1, -1, +3 and -5 lines, page ends, DEGREE 1 to 8, LRU replacement, two events a cycle,
 a cleared enable, full queues, requests that wait 32 cycles and reset, and a random phase
 of 60,000 cycles. It fails when any of its 36 cover counters is zero. A copy of the bench
-whose model issues from the highest entry instead of the lowest failed on its first
+whose model issues from the highest entry instead of the lowest failed, first in the
 sequence with two events on two pages.
 
 ============================ ===================================================================
