@@ -182,6 +182,12 @@ its grant, of a ReleaseData behind an outstanding acquire and of a ReleaseData o
 not written since its grant fire on faulty sequences and stay quiet on legal ones. It gives
 the write windows by hand, because its spare L2 model has no core behind it.
 
+The two write-window checks were also run once in the full testbench, on a copy whose L2
+model sees an extra GetS or ReleaseData that the block never receives. The extra acquire
+of a line written by a store stopped the run with the first check, and the extra
+ReleaseData of a line granted in E and never written with the second. The same copy
+without the extra message passed both tests.
+
 These checks were also run against deliberate test bugs, each applied to a copy and never
 committed. The first is in the RTL: an MSHR sends its acquire while a write-back entry
 holds its line. The second adds to it, in the testbench, the removal of the check of an
