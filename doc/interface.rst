@@ -611,10 +611,13 @@ serializes requests per line.
   and ``gnt_ready`` is low while it waits and in the cycle it leaves. A held message delays only the messages
   behind it on the channel.
 * The L1 answers every grant with one GrantAck carrying the line address and the
-  source. The L2 sends no probe for that line to this L1 between the grant and its
-  GrantAck. The L2 must match a GrantAck by its line address, because the MSHR, and
-  with it the source, is freed at the last grant beat and may already carry a new
-  acquire for another line when the GrantAck leaves.
+  source. A grant holds one of the FILL_BUFFERS fill buffers from the cycle its first
+  beat or its Grant is handled up to the cycle in which the release channel takes its
+  GrantAck, and that fill buffer is free from the next cycle on. The L2 sends no probe
+  for that line to this L1 between the grant and its GrantAck. The L2 must match a
+  GrantAck by its line address, because the MSHR, and with it the source, is freed at
+  the last grant beat and may already carry a new acquire for another line when the
+  GrantAck leaves.
 * A dirty line leaving the L1 sends ReleaseData (two beats, beat 0 first) and waits
   for ReleaseAck. Clean lines leave silently, so the L2 may probe a line the L1 no
   longer holds.
