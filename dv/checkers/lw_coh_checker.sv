@@ -34,6 +34,10 @@ module lw_coh_checker #(
     input logic             msg_beat,
     input logic [    255:0] msg_data,
     input logic             gnt_complete,
+    input logic             mshr_gack_valid,
+    input logic             mshr_gack_ready,
+    input logic [ PA_W-1:0] mshr_gack_addr,
+    input logic [SRC_W-1:0] mshr_gack_source,
     input logic             stw_valid,
     input logic [SET_W-1:0] stw_set,
     input logic [      2:0] stw_way,
@@ -159,6 +163,17 @@ module lw_coh_checker #(
   a_acq_source_free :
   assert property (@(posedge clk) disable iff (!rst_n) acq_valid && acq_ready |-> !source_busy[acq_source]);
 
+  // GRANTACK HANDSHAKE
+  // The MSHR checker frees a fill buffer on the MSHR file's GrantAck handshake, so that
+  // handshake must be the one on the release channel.
+  wire gack_taken = mshr_gack_valid && mshr_gack_ready;
+  wire gack_on_channel = rel_fire && rel_op == REL_GACK;
+
+  a_gack_taken_on_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gack_taken == gack_on_channel &&
+      (!gack_taken || (rel_addr[PA_W-1:6] == mshr_gack_addr[PA_W-1:6] && rel_source == mshr_gack_source)));
+
   // GRANT HOLDING REGISTER
   // A model of the channel's messages between taken and handled, one deep: each handled
   // message is the oldest taken one, none is dropped or handled twice, and the channel
@@ -213,6 +228,8 @@ module lw_coh_checker #(
       gnt_take && !taken_valid && mshr_gnt_ready |-> msg_valid);
   a_gnt_stall_only_behind_held :
   assert property (@(posedge clk) disable iff (!rst_n) taken_valid && !msg_valid |-> !gnt_ready);
+  a_gnt_ready_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !taken_valid |-> gnt_ready);
   a_gnt_held_rack_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       taken_valid && taken.op == GNT_RACK |-> msg_valid && gnt_ready);
@@ -262,6 +279,19 @@ module lw_coh_checker #(
   probe_meets_drain_pin :
   cover property (@(posedge clk) disable iff (!rst_n) u_probe.prb_rsp_hit && u_probe.prb_drain_busy);
 
+  // A held grant that waited in the cycle a GrantAck was taken leaves in the next one, into
+  // the fill buffer that the GrantAck freed.
+  logic cov_wait_at_gack;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cov_wait_at_gack <= 1'b0;
+    else cov_wait_at_gack <= taken_valid && !msg_valid && gack_on_channel;
+  end
+
+  fb_taken_after_gack :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cov_wait_at_gack && msg_valid && taken_valid && (taken.op == GNT_DATA || taken.op == GNT_GRANT));
+
 endmodule
 
 bind lw_coh lw_coh_checker #(
@@ -300,6 +330,10 @@ bind lw_coh lw_coh_checker #(
     .msg_beat        (msg_beat),
     .msg_data        (mshr_gnt_data),
     .gnt_complete    (gnt_complete),
+    .mshr_gack_valid (mshr_gack_valid),
+    .mshr_gack_ready (mshr_gack_ready),
+    .mshr_gack_addr  (mshr_gack_addr),
+    .mshr_gack_source(mshr_gack_source),
     .stw_valid       (stw_valid),
     .stw_set         (stw_set),
     .stw_way         (stw_way),

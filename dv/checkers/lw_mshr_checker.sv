@@ -347,6 +347,35 @@ module lw_mshr_checker #(
     end
   end
 
+  // FILL BUFFER FREED BY ITS GRANTACK
+  // A fill buffer is busy until the GrantAck of its line is taken and free in the next cycle.
+  // The agent's checker ties this handshake to the GrantAck taken on the release channel.
+  logic [FILL_BUFFERS-1:0] fb_gack_now;
+  logic [FILL_BUFFERS-1:0] fb_gack_seen;
+
+  always_comb begin
+    for (int f = 0; f < FILL_BUFFERS; f++)
+      fb_gack_now[f] = fb_valid[f] && gack_valid && gack_ready &&
+                       gack_addr[PA_W-1:6] == fb_line[f*LINE_W+:LINE_W];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fb_gack_seen <= '0;
+    else fb_gack_seen <= (fb_gack_seen | fb_gack_now) & fb_valid;
+  end
+
+  for (genvar f = 0; f < FILL_BUFFERS; f++) begin : g_fb_free
+    a_fb_busy_until_gack :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fb_valid[f] && !fb_gack_now[f] && !fb_gack_seen[f] |=>
+        fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == $past(fb_line[f*LINE_W+:LINE_W]))
+    else $error("lw_mshr: fill buffer %0d freed before the GrantAck of its line was taken", f);
+
+    a_fb_free_after_gack :
+    assert property (@(posedge clk) disable iff (!rst_n) fb_gack_now[f] |=> !fb_valid[f])
+    else $error("lw_mshr: fill buffer %0d still busy in the cycle after its GrantAck was taken", f);
+  end
+
   // SLOT HELD BY A FILL BUFFER
   // An MSHR asks for a victim only once the buffer that came from its slot stops holding
   // the slot's reservation, at the latest in the same cycle.
