@@ -87,13 +87,14 @@ function automatic void expect_model_value(tb_op op, string what);
     $fatal(1, "%s: %s returned %h, the model holds %h", what, core.opname(op), op.value, model.rd_raw(op.pa, 8));
 endfunction
 
-// First beat taken into the register, gnt_ready low until the cycle after a GrantAck frees
-// a fill buffer, second beat taken the cycle after that, loads get the model's data.
+// First beat taken into the register, gnt_ready low until the first beat leaves in the
+// first cycle with a fill buffer free, second beat taken the cycle after that, loads get
+// the model's data.
 task automatic t_grant_hold_data();
   longint unsigned busy[$];
   longint unsigned x;
   tb_op a, b, c;
-  int first, freed, second, start;
+  int first, freed, fb_free, second_due, second, start;
   x = priv_base(0) + 64'hC1_0000;
   held_miss(x + 40, "grant_hold_data", a);
   busy_fill_buffers(priv_base(0) + 64'hC0_0000, "grant_hold_data", busy);
@@ -108,6 +109,8 @@ task automatic t_grant_hold_data();
 
   // release
   reopen_release(busy, 1, "grant_hold_data", freed);
+  fb_free = freed + 1;
+  second_due = fb_free + 1;
   ready_low_for(1, "grant_hold_data, cycle the held beat leaves");
   start = cyc;
   while (l2.ack_owed(line_of(x)) == null) begin
@@ -115,8 +118,9 @@ task automatic t_grant_hold_data();
     if (cyc - start > 200) $fatal(1, "grant_hold_data: second beat not taken in 200 cycles after cycle %0d", freed);
   end
   second = l2.beat_cycle[line_of(x)];
-  if (second > freed + 2)
-    $fatal(1, "grant_hold_data: GrantAck taken in cycle %0d, second beat only in cycle %0d", freed, second);
+  if (second != second_due)
+    $fatal(1, "grant_hold_data: GrantAck taken in cycle %0d, fill buffer free in cycle %0d, second beat in cycle %0d, expected %0d",
+           freed, fb_free, second, second_due);
 
   // data
   wait_core_idle("grant_hold_data");
