@@ -140,6 +140,15 @@ values, lets the design settle and reports a protocol error of the L2 model if
 rising edge. The replacement values come from a generator of their own, so the tests'
 random streams are unchanged.
 
+The bound checkers follow the rule of the interface specification (L2 link) for a free
+fill buffer in every run. The MSHR checker asserts that a fill buffer keeps its line until
+the GrantAck of that line is taken (``a_fb_busy_until_gack``) and is free in the next
+cycle (``a_fb_free_after_gack``). The agent's checker asserts that this GrantAck handshake
+between the MSHR file and the agent is the GrantAck taken on the release channel
+(``a_gack_taken_on_channel``). ``grant_hold_data`` takes the cycle of the second beat from
+the same rule. A GrantAck taken in cycle t frees a fill buffer for cycle t+1, the held
+first beat leaves in t+1, and the second beat, waiting on the channel, is taken in t+2.
+
 The L1 must not acquire a line while it still owes a release of it, and the L2 model sees
 such an acquire in three ways:
 
@@ -237,9 +246,9 @@ The interface specification leaves a few choices open. We assume:
   effects: a replay ``tlb_miss`` and one walk for a page that neither TLB holds, no walk for
   a page that the DTLB holds, the new translation after SFENCE.VMA or an ASID change, and a
   page fault for a store to a page without W or D.
-* A fill buffer is free from the cycle after its GrantAck is taken. A held GrantData beat
-  or Grant leaves in that cycle, so ``grant_hold_data`` expects the second beat in the
-  cycle after it.
+* A held message delays only the messages behind it, so we take ``gnt_ready`` to be high
+  in every cycle in which no message is held (``a_gnt_ready_when_empty``). The
+  specification does not say so in those words.
 * ``grant_hold_rack`` allows 94 cycles from the held ReleaseAck to the next ReleaseData.
   These are four GrantAcks ahead on the release channel, the L2 model's 24-cycle grant
   latency (the GetM may have waited for the entry), two beats, and 64 cycles for the
@@ -710,6 +719,9 @@ Point                           Event                                    Test
                                 LR
 ``probe_meets_drain_pin``       a probe that finds its way pinned by the ``probe_during_partial_drain``
                                 drain
+``fb_taken_after_gack``         a held grant that waited in the cycle a  ``grant_hold_data``
+                                GrantAck was taken, handled in the next
+                                cycle
 ``drain_second_entry``          a commit opening a second entry for a    ``store_throughput_interleaved``
                                 line whose entry is draining
 ``drain_read_modify_write``     a drain taking a line with a partly      ``store_throughput_narrow``
