@@ -149,6 +149,38 @@ between the MSHR file and the agent is the GrantAck taken on the release channel
 the same rule. A GrantAck taken in cycle t frees a fill buffer for cycle t+1, the held
 first beat leaves in t+1, and the second beat, waiting on the channel, is taken in t+2.
 
+Each of these assertions was shown to fire on a deliberate test bug in a copy of the RTL,
+never committed. The table gives the tests that failed and the first check that stopped
+them. ``tb_mshr`` and ``tb_evict`` ran where they hold the changed unit.
+
+============================ ========================================= ======================
+Deliberate test bug          Test                                      Failure seen
+============================ ========================================= ======================
+fill buffer freed one cycle  ``tb_mshr``, ``miss_refill``,             ``a_fb_free_after_gack``
+after the rule               ``grant_hold_data``, ``grant_hold_rack``,
+                             ``grant_hold_upgrade``
+                             ``grant_hold_data`` paused                second beat in cycle
+                                                                       107, expected 106
+fill buffer freed when its   the same five                             ``a_fb_busy_until_gack``
+GrantAck is loaded, before   ``grant_hold_data`` paused                ``gnt_ready`` high
+the channel takes it                                                   while the first beat
+                                                                       is held
+``gnt_ready`` low for one    ``tb_evict``, ``grant_hold_data``,        ``a_gnt_ready_when_empty``
+cycle after a held message   ``grant_hold_rack``,
+leaves                       ``grant_hold_upgrade``,
+                             ``grant_hold_unexpected``
+                             ``grant_hold_data`` paused                second beat in cycle
+                                                                       107, expected 106
+GrantAck handshake given to  ``tb_evict``, ``random_s1``,              ``a_gack_taken_on_channel``
+the MSHR file for any        ``grant_hold_rack``
+message the release channel
+takes
+============================ ========================================= ======================
+
+With the third bug ``miss_refill`` passed. With the fourth ``grant_hold_data``,
+``miss_refill``, ``evict_writeback`` and ``probe_cross_acquire`` passed, so only the
+checker sees that bug in them.
+
 The L1 must not acquire a line while it still owes a release of it, and the L2 model sees
 such an acquire in three ways:
 
