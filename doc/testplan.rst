@@ -143,6 +143,47 @@ values, lets the design settle and reports a protocol error of the L2 model if
 rising edge. The replacement values come from a generator of their own, so the tests'
 random streams are unchanged.
 
+The bound checkers follow the rule of the interface specification (L2 link) for a free
+fill buffer in every run. The MSHR checker asserts that a fill buffer keeps its line until
+the GrantAck of that line is taken (``a_fb_busy_until_gack``) and is free in the next
+cycle (``a_fb_free_after_gack``). The agent's checker asserts that this GrantAck handshake
+between the MSHR file and the agent is the GrantAck taken on the release channel
+(``a_gack_taken_on_channel``). ``grant_hold_data`` takes the cycle of the second beat from
+the same rule. A GrantAck taken in cycle t frees a fill buffer for cycle t+1, the held
+first beat leaves in t+1, and the second beat, waiting on the channel, is taken in t+2.
+
+Each of these assertions was shown to fire on a deliberate test bug in a copy of the RTL,
+never committed. The table gives the tests that failed and the first check that stopped
+them. ``tb_mshr`` and ``tb_evict`` ran where they hold the changed unit.
+
+============================ ========================================= ======================
+Deliberate test bug          Test                                      Failure seen
+============================ ========================================= ======================
+fill buffer freed one cycle  ``tb_mshr``, ``miss_refill``,             ``a_fb_free_after_gack``
+after the rule               ``grant_hold_data``, ``grant_hold_rack``,
+                             ``grant_hold_upgrade``
+                             ``grant_hold_data`` paused                second beat in cycle
+                                                                       107, expected 106
+fill buffer freed when its   the same five                             ``a_fb_busy_until_gack``
+GrantAck is loaded, before   ``grant_hold_data`` paused                ``gnt_ready`` high
+the channel takes it                                                   while the first beat
+                                                                       is held
+``gnt_ready`` low for one    ``tb_evict``, ``grant_hold_data``,        ``a_gnt_ready_when_empty``
+cycle after a held message   ``grant_hold_rack``,
+leaves                       ``grant_hold_upgrade``,
+                             ``grant_hold_unexpected``
+                             ``grant_hold_data`` paused                second beat in cycle
+                                                                       107, expected 106
+GrantAck handshake given to  ``tb_evict``, ``random_s1``,              ``a_gack_taken_on_channel``
+the MSHR file for any        ``grant_hold_rack``
+message the release channel
+takes
+============================ ========================================= ======================
+
+With the third bug ``miss_refill`` passed. With the fourth ``grant_hold_data``,
+``miss_refill``, ``evict_writeback`` and ``probe_cross_acquire`` passed, so only the
+checker sees that bug in them.
+
 The L1 must not acquire a line while it still owes a release of it, and the testbench sees
 such an acquire in five ways:
 
@@ -266,9 +307,9 @@ The interface specification leaves a few choices open. We assume:
   effects: a replay ``tlb_miss`` and one walk for a page that neither TLB holds, no walk for
   a page that the DTLB holds, the new translation after SFENCE.VMA or an ASID change, and a
   page fault for a store to a page without W or D.
-* A fill buffer is free from the cycle after its GrantAck is taken. A held GrantData beat
-  or Grant leaves in that cycle, so ``grant_hold_data`` expects the second beat in the
-  cycle after it.
+* A held message delays only the messages behind it, so we take ``gnt_ready`` to be high
+  in every cycle in which no message is held (``a_gnt_ready_when_empty``). The
+  specification does not say so in those words.
 * ``grant_hold_rack`` allows 94 cycles from the held ReleaseAck to the next ReleaseData.
   These are four GrantAcks ahead on the release channel, the L2 model's 24-cycle grant
   latency (the GetM may have waited for the entry), two beats, and 64 cycles for the
@@ -744,6 +785,9 @@ Point                           Event                                    Test
                                 LR
 ``probe_meets_drain_pin``       a probe that finds its way pinned by the ``probe_during_partial_drain``
                                 drain
+``fb_taken_after_gack``         a held grant that waited in the cycle a  ``grant_hold_data``
+                                GrantAck was taken, handled in the next
+                                cycle
 ``drain_second_entry``          a commit opening a second entry for a    ``store_throughput_interleaved``
                                 line whose entry is draining
 ``drain_read_modify_write``     a drain taking a line with a partly      ``store_throughput_narrow``
