@@ -104,14 +104,16 @@ Results
 =============== ======== ========== ============================================
 Model           States   Rules      Run
 =============== ======== ========== ============================================
-``lw_msg.m``    722,823  3,441,810  about 18 s to check, 5 s to compile
-``lw_l1.m``     485,718  1,583,045  about 74 s to check, 3 s to compile
+``lw_msg.m``    722,823  3,441,810  about 38 s to check, 7 s to compile
+``lw_l1.m``     429,242  1,442,094  about 203 s to check, 5 s to compile
 =============== ======== ========== ============================================
 
-The figures were measured by ``make model`` on 8 threads. Neither model found an
-error in its final form, and every cover property was hit. Most of the time of both
-models goes to the liveness proof, after about 4 s of search for ``lw_msg.m`` and 7 s
-for ``lw_l1.m``. Other jobs shared the machine during the run.
+The figures were measured by ``make model`` with each verifier built for 2 threads
+(rumur ``--threads 2``, given for that run only). Neither model found an error in its
+final form, and every cover property was hit. Most of the time of both models goes to
+the liveness proof, which runs on one thread, after about 22 s of search for
+``lw_msg.m`` and 53 s for ``lw_l1.m``. Other jobs shared the machine during the run.
+``lw_l1.m`` is the closer of the two to the five-minute limit.
 
 What had to be decided
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -206,10 +208,16 @@ L1 cycle model
 ``dv/model/lw_l1.m`` follows one L1 cycle by cycle, as the Leeward-LSU microarchitecture
 note lays it out. It has one set with one way and one line, three loads of thread 0 in
 program order, both load pipes, one MSHR with its fill buffer, the install, the probe
-engine and the drain of thread 1. The L2 and the other cores are an environment that
-grants, sends beats and probes, writes the line when this L1 holds no copy, and takes
-the way for another line's refill. One Murphi rule is one clock edge. Its parameters
+engine, the drain of thread 1, the write-back entry of the line and prefetch requests
+for it. The L2 and the other cores are an environment that grants, sends beats and
+probes, writes the line when this L1 holds no copy, takes the way for another line's
+refill and acknowledges releases. One Murphi rule is one clock edge. Its parameters
 choose what the core issues on each pipe and what the environment does in that cycle.
+
+Two reductions keep the run short without losing a case. The pipes are alike, so a
+load issued alone goes to pipe 0 and two loads of one cycle go in load order. The banks
+of a line that has left the array are forgotten once no load in S2 and no install can
+read them.
 
 The timing follows the note:
 
@@ -238,6 +246,32 @@ taken in the cycle the first one leaves the register. The L2 has sent the grant 
 time the L1 takes it, so no probe and no write of another core reaches the line while
 the grant is held.
 
+Write-back entry and prefetch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A dirty line taken for another line's refill moves to the write-back entry. The entry
+reads the banks out in the next cycle, the L2 takes its ReleaseData in a cycle of its
+choice, and the entry frees on ReleaseAck. A probe that finds the line in the entry
+waits for the read-out. It then answers ProbeAckData from the entry and drops the
+release if the L2 has not taken it, and ProbeAck if it has. Every MSHR holds its
+acquire while the entry is valid, checked in the cycle the acquire would be sent, so a
+load miss or a store miss may allocate while its line is still being released.
+
+A prefetch request looks the line up in a cycle of the environment's choice in which
+neither the probe nor the drain uses the maintenance port. It is dropped if the line is
+in the array, an MSHR holds it or the write-back entry holds it. A victim choice of the
+line in the same cycle wins, so the lookup sees a miss while the write-back entry is
+only being written. The lookup registers that choice and the request is dropped.
+
+A request that survives asks for an MSHR in the next cycle, after the store miss port.
+It is refused if a store miss or a load allocates for the line in that cycle, or if an
+MSHR or the write-back entry holds the line, or if the line is chosen as a victim in
+that cycle. A refused request is dropped. A granted one makes a GetS MSHR with no
+target. Loads merge into it as into any MSHR and become its targets, up to the cycle
+its last beat arrives, and GrantAck waits for the install and every target with no
+case of its own for a prefetch. In any cycle where a target's beat is there, the
+environment may give the late port to another line's target or an atomic answer.
+
 Checks
 ~~~~~~
 
@@ -251,13 +285,39 @@ Checks
   value.
 * The drain and the store target write only a line held in M or E.
 * No two units write the way in one cycle.
+* The write-back entry holds the newest value until its ReleaseData is taken, and a
+  probe that answers from the entry carries the newest value.
+* No line is acquired while it is being released. From an acquire to its GrantAck the
+  write-back entry is free.
+* No two acquires for the line are outstanding. The model has one MSHR, and an
+  allocation while it holds the line stops the run with an error, because a second
+  MSHR is the only way to a second acquire. A prefetch MSHR is allocated only when the
+  line is absent from the array.
+* GrantAck waits for every target and the store target, for a prefetch MSHR as for any
+  other.
 * Liveness: from every state, a state is reachable where every load is performed and
-  the MSHR, the probe engine and the drain are idle.
+  the MSHR, the probe engine, the drain, the write-back entry and the prefetch request
+  are idle.
 
 Cover properties show that a held GrantData and a held Grant for an Upgrade are
 handled, and that a load is answered from a beat that was held. A probe cannot meet a
 held grant of its own line, because the L2 sends no probe for the line between the
 grant and its GrantAck, so that case has no cover.
+
+Further covers reach these cases:
+
+* a probe waiting for the read-out of the write-back entry,
+* an acquire held while the write-back entry holds its line,
+* a prefetch lookup in the cycle its line is chosen as a dirty victim,
+* a load merging into a prefetch MSHR in the cycle of its last beat,
+* a target of a prefetch MSHR still waiting for the late port at the tag write,
+* a prefetch MSHR that has answered a merged target.
+
+A prefetch acquire held behind the write-back entry has no cover, because it cannot be
+reached. The request is dropped whenever the entry holds the line or is being written
+in the lookup's cycle, and no entry for the line can appear while an MSHR holds it,
+since the line is then not in the array. A copy of the model with that cover finished
+its search (429,242 states) without hitting it.
 
 We also checked that three rules of the note and one of the L2 link are needed. Each
 change below made the model fail in a copy:
@@ -269,6 +329,54 @@ change below made the model fail in a copy:
 * An L2 that counts a grant as sent only once it leaves the holding register lets
   another core write the line while a GrantData for a GetS is held. The install then
   puts the old value into the array (a valid line holds the newest value).
+
+Prefetch changes in copies
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows below are deliberate test bugs. Each was made in a copy of ``lw_l1.m`` outside
+the repository and run with rumur on 2 threads, as ``make model`` runs the model. The
+state count is where the run stopped or ended.
+
+=================================== ============ ==========================================
+Change                              States       Result
+=================================== ============ ==========================================
+No drop for a victim choice in the  17,780       "no line is acquired while it is being
+lookup's cycle, and no acquire                   released" fails. The first counterexample
+hold                                             is a store miss. A store makes the line M,
+                                                 another line's refill takes it into the
+                                                 write-back entry, a second store misses
+                                                 and its GetM leaves before the release.
+No acquire hold, prefetch checks    30,196       The same invariant fails, again through a
+kept                                             store miss after a dirty eviction.
+No drop in the victim's cycle, no   11,740       The same invariant fails through the
+check at allocation, and prefetch                prefetch. The line is chosen as a dirty
+MSHRs not held (demand MSHRs still               victim in the cycle of the lookup, the
+held)                                            MSHR allocates in the next cycle and its
+                                                 GetS leaves before the release.
+GrantAck at the tag write for a     49,415       "GrantAck waits for every target" fails.
+prefetch MSHR that had no target                 A load merges in the cycle both beats of
+when its last beat arrived                       a held grant are taken, the late port is
+                                                 busy for the next three cycles, and
+                                                 GrantAck leaves with the target waiting.
+Prefetch allocated in a cycle where 998          "a second MSHR for the line" stops the
+a load allocates for the line                    run.
+Prefetch allocated in a cycle where 22,459       "a second MSHR for the line" stops the
+a store miss allocates                           run.
+No drop in the victim's cycle       435,195      No error. The check at allocation finds
+                                                 the write-back entry and drops the
+                                                 request. Every cover was hit.
+No drop in the victim's cycle and   475,583      No error. The hold keeps the prefetch
+no check at allocation                           acquire back, and a cover of a prefetch
+                                                 acquire held behind the entry, added to
+                                                 this copy, was hit.
+=================================== ============ ==========================================
+
+So the drop in the lookup's cycle is the only one of the three measures that acts on a
+prefetch in the model. The check at allocation and the hold each close the race on
+their own when the drop is missing, and the hold is needed for load misses and store
+misses in any case. The hang of the GrantAck change was not shown as a liveness
+failure. A copy without the GrantAck invariant ran for about 9 minutes, most of it in
+the liveness proof, without finishing and was stopped, so it decided nothing.
 
 What had to be decided
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -289,12 +397,21 @@ a counterexample (see the table at the end).
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Other sets, ways and lines. An eviction is the environment taking the way, and only
-  clean lines are evicted, so the write-back buffer is not in this model.
+* Other sets, ways and lines. An eviction is the environment taking the way. The
+  write-back buffer is one entry, for this line only. Its read-out always takes one
+  cycle, and the thread shares are left out.
+* The prefetcher's training, its queue with the 32-cycle limit, the MSHR grant rules
+  for prefetches and the mark on a prefetched line. A lookup happens only in a cycle with no other environment
+  event, except the victim choice of the line.
+* A second MSHR for the line. Its allocation is reported as an error and not followed,
+  so the model does not show what a second acquire would do at the L2.
+* The L2's own copy. A grant carries the newest value, which is only right while no
+  acquire meets a release of the line, and that is checked above.
 * Bank conflicts and replays. Every bank request is granted.
 * Thread 0 stores, the SQ and CSB forwarding, flushes and the re-execution of a flagged
   load. A flagged load stays in the LQ and is left out of the ordering check.
-* More MSHRs, target limits and quotas. Every miss merges or allocates.
+* More MSHRs, target limits and quotas. Every miss merges or allocates. Another line
+  takes the late port only in a cycle where a target of this line is ready.
 * Atomics and their line lock.
 * The critical beat. Beat 0 always comes first, and load k needs beat k modulo 2.
 * At most two writes to the line in one run.
