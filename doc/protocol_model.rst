@@ -214,10 +214,10 @@ probes, writes the line when this L1 holds no copy, takes the way for another li
 refill and acknowledges releases. One Murphi rule is one clock edge. Its parameters
 choose what the core issues on each pipe and what the environment does in that cycle.
 
-Two reductions keep the run short without losing a case. The pipes are alike, so a
-load issued alone goes to pipe 0 and two loads of one cycle go in load order. The banks
-of a line that has left the array are forgotten once no load in S2 and no install can
-read them.
+Two reductions keep the run short. The pipes are alike, so a load issued alone goes to
+pipe 0 and two loads of one cycle go in load order. The banks of a line that has left the
+array are forgotten once no load in S2 and no install can read them. We argue that
+neither loses a case, but the model has not been run with and without them to compare.
 
 The timing follows the note:
 
