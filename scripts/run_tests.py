@@ -35,7 +35,7 @@ def expand(template, **fields):
     return template
 
 
-def build(top, files, folder, jobs, runtime=None):
+def build(top, files, folder, jobs, runtime=None, commands=None):
     folder.mkdir(parents=True, exist_ok=True)
     if not pathlib.Path(files).is_file():
         (folder / "build.log").write_text(f"missing file list {files}\n")
@@ -50,7 +50,7 @@ def build(top, files, folder, jobs, runtime=None):
         for source in runtime:
             shutil.copyfile(source, obj / source.name)
             flags.append(f"-o {source.name}")
-    command = expand(os.environ["SIM_BUILD"], files=files, top=top, obj=obj, jobs=jobs,
+    command = expand((commands or os.environ)["SIM_BUILD"], files=files, top=top, obj=obj, jobs=jobs,
                      makeflags=" ".join(flags))
     status = shell(command, folder / "build.log", BUILD_TIMEOUT)
     if status == "timeout":
@@ -58,7 +58,7 @@ def build(top, files, folder, jobs, runtime=None):
     return ("ok" if status == 0 else "build"), folder / "build.log"
 
 
-def run(name, top, files, obj, folder, args):
+def run(name, top, files, obj, folder, args, commands=None):
     folder.mkdir(parents=True, exist_ok=True)
     words = args.split()
     seed = os.environ.get("SEED") or "1"
@@ -68,7 +68,8 @@ def run(name, top, files, obj, folder, args):
         if word.startswith("+test="):
             name = word.split("=", 1)[1]
     args = " ".join(word for word in words if not word.startswith("+sim_seed="))
-    command = expand(os.environ["SIM_RUN"], files=files, top=top, obj=obj, run=folder, args=args, seed=seed)
+    command = expand((commands or os.environ)["SIM_RUN"], files=files, top=top, obj=obj, run=folder, args=args,
+                     seed=seed)
     log = folder / "run.log"
     status = shell(command, log, RUN_TIMEOUT)
     if status == "timeout":
@@ -97,8 +98,8 @@ class Runtime:
                 shutil.copyfile(source, self.folder / source.name)
             self.objects = [self.folder / source.name for source in found]
 
-    def build(self, top, files, folder, jobs):
-        state, log = build(top, files, folder, jobs, self.objects)
+    def build(self, top, files, folder, jobs, commands=None):
+        state, log = build(top, files, folder, jobs, self.objects, commands)
         if state == "ok":
             self.publish(folder / "obj")
         return state, log
