@@ -25,7 +25,7 @@ REQUIRED_TOOLS := verilator slang yosys yosys-abc python3 g++ make
 REQUIRED_VARS  := FLOW_HOME
 REQUIRED_FILES  = $(SRAM_MACRO_V)
 
-.PHONY: all lint test elab model mutants spike litmus regress pnr check-tools clean
+.PHONY: all lint test elab model mutants hunt spike litmus regress pnr check-tools clean
 LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(LINT_BUILDS))
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
@@ -127,9 +127,16 @@ $(BUILD)/model/%.run: dv/model/%.m FORCE
 
 # MUTANTS
 # Planted bugs are judged by test verdicts only, so their builds skip coverage.
-mutants: COVERAGE = 0
+# make hunt runs TESTS in turn on each row of MUTANTS, up to the first test that fails.
+MUTANTS_PY = FOUR_STATE_SIM=$(FOUR_STATE_SIM) python3 scripts/mutants.py --work $(BUILD)/mutants
+
+mutants hunt: COVERAGE = 0
 mutants:
-	FOUR_STATE_SIM=$(FOUR_STATE_SIM) python3 scripts/mutants.py run $(MUTANTS)
+	$(MUTANTS_PY) run $(MUTANTS)
+
+hunt:
+	@test -n "$(MUTANTS)" -a -n "$(TESTS)" || { echo "error: set MUTANTS=<rows> and TESTS=<tests>" >&2; exit 1; }
+	$(MUTANTS_PY) hunt $(MUTANTS) --tests $(TESTS)
 
 # SIGN-OFF
 # Outside CI. Each step reads what the one before wrote, and the first that fails ends

@@ -19,10 +19,8 @@ RESOLVED = pathlib.Path("dv/mutants/resolved.tsv")
 MAX_WAIVED = 2
 KILL_SHARE = 0.9
 PROOF_TIMEOUT = 1200
-WORK = pathlib.Path("build/mutants")
-TIMES = WORK / "times.tsv"
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that make mutants applies to a copy of the\n"
-          "# tree under build/mutants/. No row is ever applied to the product files.\n"
+          "# tree under $(BUILD)/mutants/. No row is ever applied to the product files.\n"
           "id\tfile\tline\told\tnew\ttest\tkind\toperator\n")
 SEED = b"leeward-lsu mutants"
 
@@ -356,36 +354,21 @@ def count(options):
     return 1 if short else 0
 
 
+def set_work(folder):
+    global WORK, TIMES, SHARED
+    WORK = pathlib.Path(folder)
+    TIMES, SHARED = WORK / "times.tsv", WORK / "shared"
+
+
 def copy_tree(folder):
+    # The build folder that holds the work folder is left out under any name, so a copy
+    # never holds itself.
     if folder.exists():
         shutil.rmtree(folder)
-    shutil.copytree(".", folder, ignore=shutil.ignore_patterns(".git", "build", "build-*"), symlinks=True)
-
-
-def run_tests(folder, tests, jobs=1):
-    # A test named test@four-state runs on the four-state simulator, where an unknown value
-    # stays unknown instead of taking a random two-state value. Returns the state and log
-    # of every test.
-    environment = dict(os.environ, JOBS=str(jobs), **TEMPLATES)
-    found = {}
-    for mode in ("", "four-state"):
-        names = [test.partition("@")[0] for test in tests if test.partition("@")[2] == mode]
-        if not names:
-            continue
-        results = folder / f"results{mode and '_' + mode}.tsv"
-        if mode:
-            command = ["make", "-s", "test", f"SIM={os.environ['FOUR_STATE_SIM']}", f"TESTS={' '.join(names)}",
-                       "BUILD=build/four-state", f"RESULTS={results.name}"]
-        else:
-            command = [sys.executable, "scripts/run_tests.py", "--build", "build/test", "--only", *names,
-                       "--results", results.name]
-        with open(folder / f"mutant{mode and '_' + mode}.log", "w") as log:
-            subprocess.run(command, cwd=folder, env=environment, stdout=log, stderr=subprocess.STDOUT)
-        lines = results.read_text().splitlines() if results.is_file() else []
-        states = {fields[0]: (fields[1], folder / fields[2]) for fields in (line.split("\t") for line in lines)}
-        for name in names:
-            found[name + (mode and "@" + mode)] = states.get(name, ("error", folder / "mutant.log"))
-    return found
+    work = WORK.resolve()
+    shutil.copytree(".", folder, symlinks=True, ignore=lambda path, names: [
+        name for name in names if name == ".git" or re.fullmatch(r"build(-.*)?", name)
+        or pathlib.Path(path, name).resolve() in (work, work.parent)])
 
 
 def locate(row, lines):
@@ -557,14 +540,6 @@ def proved(log):
     return bool(status) and int(status[-1][0]) > 0 and status[-1][1] == "0"
 
 
-def mutant(row, resolved, top_level):
-    folder = WORK / row["id"]
-    if not mutated_copy(row, folder):
-        return "gone", ""
-    state, log = run_tests(folder, [row["test"]])[row["test"]]
-    return judge(row, state, log, resolved, top_level)
-
-
 def judge(row, state, log, resolved, top_level):
     # Returns the state and, for a kill, what killed it: a top-level test, a unit bench or a
     # bound checker's assertion. A survivor listed as equivalent is proved on a copy that
@@ -618,52 +593,71 @@ def killer(log):
     return "test"
 
 
-def hunt_row(row, tests):
-    # One top-level build, then each test in turn until one fails.
-    folder = WORK / "hunt" / row["id"]
+def try_row(row, tests, folder, templates, runtime, jobs):
+    # The row in a copy of its own with one build per testbench, then each test in turn up to
+    # the first that does not pass. Returns that test's state and log, and the test.
+    folder = folder.resolve()
     if not mutated_copy(row, folder):
-        return "gone", "", ""
-    arguments = read_list(pathlib.Path("dv/tests/list.txt"))
-    for number, test in enumerate(tests):
-        built = (folder / "build/test/top/obj/Vtb_top").is_file()
-        if number == 0 or test not in arguments or not built:
-            state, log = run_tests(folder, [test])[test]
-        else:
-            log = folder / "build/test/top" / test / "run.log"
-            log.parent.mkdir(parents=True, exist_ok=True)
-            command = (os.environ["SIM_RUN"].replace("{obj}", "build/test/top/obj").replace("{top}", "tb_top")
-                       .replace("{run}", str(log.parent.relative_to(folder))).replace("{args}", arguments[test])
-                       .replace("{seed}", os.environ.get("SEED", "1")))
-            try:
-                result = subprocess.run(command, shell=True, cwd=folder, capture_output=True, text=True,
-                                        timeout=300)
-                log.write_text(result.stdout + result.stderr)
-                passed = result.returncode == 0 and f"PASS {test}" in result.stdout.splitlines()
-                state = "pass" if passed else "fail"
-            except subprocess.TimeoutExpired:
-                state = "timeout"
-        if state in ("build", "error"):
-            return "no build", test, ""
-        if state == "fail":
-            return "killed", test, killer(log)
-    return "survived", "", ""
+        return "gone", None, ""
+    commands = {mode: in_copy(found, folder) for mode, found in templates.items()}
+    tops, litmus = test_lists()
+    built = {}
+    for test in tests:
+        top, files, place, args, name = bench_of(test, tops, litmus) or (None,) * 5
+        if not top:
+            return "no such test", None, test
+        mode = test.partition("@")[2]
+        root = folder / "build" / (mode or "two-state") / place
+        if (top, mode) not in built:
+            built[(top, mode)] = (runner.build if mode else runtime.build)(top, files, root, jobs,
+                                                                           commands=commands[mode])
+        state, log = built[(top, mode)]
+        if state == "ok":
+            state, log = runner.run(name, top, files, root / "obj", root / test.replace("@", "_"), args, commands[mode])
+        print(f"{row['id']}\t{test}\t{state}", flush=True)
+        if state != "pass":
+            return state, log, test
+    return "pass", None, ""
 
 
 def hunt(options):
+    # A time-out or a build error ends a row's hunt unkilled.
+    templates = simulators(options.tests, "hunt")
+    tops, litmus = test_lists()
     rows = [row for row in read_table() if row["id"] in options.ids]
-    jobs = int(os.environ.get("JOBS") or os.cpu_count())
+    unknown = [test for test in options.tests if not bench_of(test, tops, litmus)]
+    unknown += sorted(set(options.ids) - {row["id"] for row in rows})
+    if unknown:
+        sys.exit(f"error: no such test or row: {' '.join(unknown)}")
+
+    # Rows already proved equivalent, waived or listed as weaknesses are not hunted.
+    resolved = read_resolved()
+    for row in rows:
+        if row["id"] in resolved:
+            print(f"{row['id']}\t{resolved[row['id']]['how']} in {RESOLVED}, not hunted")
+    rows = [row for row in rows if row["id"] not in resolved]
+    if not rows:
+        print("no row left to kill")
+        return 0
+
+    runtime = runner.Runtime((WORK / "hunt" / "runtime").resolve())
+    jobs, killed = int(os.environ.get("JOBS") or os.cpu_count()), 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        pending = {pool.submit(hunt_row, row, options.tests): row for row in rows}
+        pending = {pool.submit(try_row, row, options.tests, WORK / "hunt" / row["id"], templates, runtime, jobs): row
+                   for row in rows}
         for future in concurrent.futures.as_completed(pending):
             row = pending[future]
-            print("\t".join([row["id"], *future.result(), row["file"]]), flush=True)
-    return 0
+            state, log, test = future.result()
+            state, how = judge(dict(row, test=test), state, log, {}, set(tops) | set(litmus))
+            killed += state == "killed"
+            print(f"{row['id']}\t{state}{how and ' (' + how + ')'}\t{test}\t{row['file']}:{row['line']}", flush=True)
+    print(f"{killed} of {len(rows)} rows killed")
+    return 0 if killed == len(rows) else 1
 
 
 # SHARED BUILDS
 # Every row that can sit behind a select goes into one copy, where the module reads the
 # select from +mutant=N and 0 leaves the product unchanged. The rest build alone.
-SHARED = WORK / "shared"
 SELECT = "mutant_select"
 SELECT_DECLARATION = (f" integer {SELECT} = 0; initial if (!$value$plusargs(\"mutant=%d\", {SELECT})) "
                       f"{SELECT} = 0;")
@@ -671,7 +665,6 @@ SELECT_DECLARATION = (f" integer {SELECT} = 0; initial if (!$value$plusargs(\"mu
 # continuous assignment with one of these builds alone, because the shared select would
 # widen both arms to the wider of the two.
 CONTEXT_SENSITIVE = re.compile(r"\$signed|'s|>>|<<<|/|%|\*\*")
-TEMPLATES = {}
 
 
 def split_comment(text):
@@ -834,6 +827,10 @@ def shared_tree(edits):
         path.write_text("\n".join(lines) + "\n")
 
 
+def test_lists():
+    return read_list(pathlib.Path("dv/tests/list.txt")), read_list(pathlib.Path("dv/tests/litmus.txt"))
+
+
 def bench_of(test, tops, litmus):
     # The testbench that runs a test, as (top, file list, build folder, arguments, name).
     name = test.partition("@")[0]
@@ -858,23 +855,32 @@ def make_templates(simulator):
     return {"SIM_BUILD": lines[0], "SIM_RUN": lines[1]}
 
 
-def in_shared(templates):
-    # The test binaries and file lists are read from the shared copy.
-    folder = shlex.quote(str(SHARED.resolve()))
+def simulators(tests, target):
+    # The build and run commands of each simulator the tests name, as make gave them. A test
+    # named test@four-state runs on the four-state simulator, where an unknown value stays
+    # unknown instead of taking a random two-state value.
+    if not os.environ.get("SIM_BUILD") or not os.environ.get("SIM_RUN"):
+        sys.exit(f"error: SIM_BUILD and SIM_RUN are not set, run through make {target}, which sets them")
+    found = {"": {key: os.environ[key] for key in ("SIM_BUILD", "SIM_RUN")}}
+    for mode in {test.partition("@")[2] for test in tests} - {""}:
+        if not os.environ.get("FOUR_STATE_SIM"):
+            sys.exit(f"error: FOUR_STATE_SIM is not set for {mode}, run through make {target}, which sets it")
+        found[mode] = make_templates(os.environ["FOUR_STATE_SIM"])
+    return found
+
+
+def in_copy(templates, folder):
+    # The test binaries and file lists are read from the copy.
+    folder = shlex.quote(str(folder.resolve()))
     return {key: f"cd {folder} && {value}" for key, value in templates.items()}
 
 
-def set_templates(templates):
-    for key, value in templates.items():
-        os.environ[key] = value
-
-
 def run(options):
-    if "SIM_BUILD" not in os.environ:
-        sys.exit("error: run through make mutants, which sets the simulator commands")
     rows = [row for row in read_table() if not options.ids or row["id"] in options.ids]
     if not rows:
         sys.exit(f"error: no rows in {TABLE}")
+    templates = simulators([row["test"] for row in rows], "mutants")
+    commands = {mode: in_copy(found, SHARED) for mode, found in templates.items()}
     resolved = read_resolved()
     # A survivor listed as a weakness is waived all the same, so it counts against the limit.
     waived = [key for key, entry in resolved.items() if entry["how"] in ("waived", "weakness")]
@@ -883,12 +889,8 @@ def run(options):
     jobs = int(os.environ.get("JOBS") or os.cpu_count())
 
     # SHARED COPY
-    # Templates for the alone copies are kept as make gave them, and the shared runs change
-    # to the shared copy first.
     started = time.monotonic()
-    TEMPLATES.update({key: os.environ[key] for key in ("SIM_BUILD", "SIM_RUN")})
-    tops = read_list(pathlib.Path("dv/tests/list.txt"))
-    litmus = read_list(pathlib.Path("dv/tests/litmus.txt"))
+    tops, litmus = test_lists()
     top_level = set(tops) | set(litmus)
     alone = {row["id"] for row in rows} if options.alone else set()
     alone |= {row["id"] for row in rows if not bench_of(row["test"], tops, litmus)}
@@ -896,7 +898,6 @@ def run(options):
     for key, reason in sorted(reasons.items()):
         print(f"{key} builds alone: {reason}")
     shared_tree(edits)
-    four_state = make_templates(os.environ["FOUR_STATE_SIM"]) if any("@" in row["test"] for row in rows) else {}
 
     # BUILDS
     # One build per testbench and simulator, without coverage.
@@ -907,22 +908,20 @@ def run(options):
         mode = test.partition("@")[2]
         if top:
             benches[(top, mode)] = (files, SHARED.resolve() / "build" / (mode or "two-state") / place)
-    set_templates(in_shared(TEMPLATES))
     build_times = {}
     runtime = runner.Runtime(SHARED.resolve() / "build" / "runtime")
 
     def build(key):
         start = time.monotonic()
         files, folder = benches[key]
-        state, _ = (runner.build if key[1] else runtime.build)(key[0], files, folder, jobs)
+        state, _ = (runner.build if key[1] else runtime.build)(key[0], files, folder, jobs, commands=commands[key[1]])
         build_times[key] = time.monotonic() - start
         return state
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         order = sorted((key for key in benches if not key[1]), key=lambda key: key[0] != "tb_top")
         built = dict(zip(order, pool.map(build, order)))
-    # The four-state simulator has other commands, so its benches run alone in this thread.
-    set_templates(in_shared(four_state))
+    # The four-state benches build one at a time afterwards.
     built.update({key: build(key) for key in benches if key[1]})
     for key, seconds in sorted(build_times.items(), key=lambda item: -item[1]):
         print(f"{key[0]}{key[1] and '@' + key[1]} shared build {built[key]} in {seconds:.0f} s")
@@ -938,19 +937,16 @@ def run(options):
         if built[key] != "ok":
             return built[key], benches[key][1] / "build.log"
         return runner.run(name, top, files, benches[key][1] / "obj", SHARED.resolve() / "build" / folder,
-                          f"{args} +mutant={number}")
+                          f"{args} +mutant={number}", commands[key[1]])
 
     def each(jobs_given, tasks):
         # Two-state tasks run JOBS at a time, and four-state tasks one at a time afterwards.
         results = {}
-        set_templates(in_shared(TEMPLATES))
         with concurrent.futures.ThreadPoolExecutor(max_workers=jobs_given) as pool:
             pending = {pool.submit(task): key for key, test, task in tasks if "@" not in test}
             for future in concurrent.futures.as_completed(pending):
                 results[pending[future]] = future.result()
-        set_templates(in_shared(four_state))
         results.update({key: task() for key, test, task in tasks if "@" in test})
-        set_templates(TEMPLATES)
         return results
 
     # BASELINE
@@ -974,10 +970,10 @@ def run(options):
         start = time.monotonic()
         try:
             if row["id"] in reasons:
-                result = mutant(row, resolved, top_level)
+                state, log, _ = try_row(row, [row["test"]], WORK / row["id"], templates, runtime, 1)
             else:
                 state, log = simulate(row["test"], int(row["id"][1:]), f"rows/{row['id']}")
-                result = judge(row, state, log, resolved, top_level)
+            result = judge(row, state, log, resolved, top_level)
         except OSError as error:
             result = (f"error ({error})", "")
         for folder in sorted((WORK / row["id"]).rglob("obj"), reverse=True):
@@ -985,7 +981,6 @@ def run(options):
         return result, time.monotonic() - start
 
     phase = time.monotonic()
-    # A row built alone runs its own make, so it never meets the shared templates.
     results = each(jobs, [(row["id"], "" if row["id"] in reasons else row["test"], lambda row=row: timed(row))
                           for row in order if baseline[row["test"]] == "pass"])
     states = {key: result for key, (result, _) in results.items()}
@@ -1013,24 +1008,28 @@ def run(options):
     print(", ".join(f"{value} {key}" for key, value in sorted(counts.items())))
     # A survivor listed as a weakness of the testbench is not open, but counts against the
     # share of killed rows, which must reach KILL_SHARE of the rows not proved equivalent.
+    # A list of equivalent rows alone leaves no row to kill and meets the share.
     killed, equivalent = counts.get("killed", 0), counts.get("equivalent", 0)
     listed = counts.get("waived", 0) + counts.get("weakness", 0)
-    open_rows = len(rows) - killed - equivalent - listed
-    share = killed / max(1, len(rows) - equivalent)
+    open_rows, left = len(rows) - killed - equivalent - listed, len(rows) - equivalent
+    share = killed / left if left else 1.0
     print(f"{killed} killed, {equivalent} proved equivalent, {listed} waived or listed as weaknesses, "
-          f"{open_rows} open, {100 * share:.1f}% of the rows not proved equivalent killed")
+          f"{open_rows} open, " + (f"{100 * share:.1f}% of the rows not proved equivalent killed" if left
+                                   else "no row left to kill"))
     return 0 if open_rows == 0 and share >= KILL_SHARE else 1
 
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--work", default="build/mutants", help="folder for the copies and their builds")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_command = commands.add_parser("draw", help="add rows until every file has one of each kind")
     draw_command.add_argument("--changed", metavar="REV", help="draw only on lines changed since the revision")
     draw_command.add_argument("units", nargs="+", help="unit folder or top file under rtl/, optionally unit:test")
     draw_command.set_defaults(handler=draw)
     commands.add_parser("count", help="rows of each file by kind").set_defaults(handler=count)
-    hunt_command = commands.add_parser("hunt", help="find the first of the tests that kills each row")
+    hunt_command = commands.add_parser("hunt", help="find the first of the tests that kills each row, "
+                                                     "run as make hunt MUTANTS=IDS TESTS=TESTS")
     hunt_command.add_argument("ids", nargs="+")
     hunt_command.add_argument("--tests", nargs="+", required=True)
     hunt_command.set_defaults(handler=hunt)
@@ -1044,6 +1043,7 @@ def main():
     run_command.add_argument("ids", nargs="*")
     run_command.set_defaults(handler=run)
     options = parser.parse_args()
+    set_work(options.work)
     return options.handler(options)
 
 
