@@ -1164,7 +1164,7 @@ a stop by the testbench's cycle watchdog counts as a failure. A build error or a
 time-out is not a kill.
 
 The runner builds each testbench once for all rows. Every row goes into one copy under
-``build/mutants/shared/``, where the row's line is kept beside the product line and chosen
+``$(BUILD)/mutants/shared/``, where the row's line is kept beside the product line and chosen
 by a select that each mutated module reads from ``+mutant=N`` at time 0 (``m042`` is 42). A
 condition becomes ``(mutant_select == 42) ? |(new) : |(old)``, so each arm keeps its own
 width. A procedural assignment is written out twice, as ``if`` and ``else``, and a continuous
@@ -1174,7 +1174,7 @@ builds, and each row then runs its test with its own number. The select is decla
 line that closes the port list, and a statement over several lines is joined onto its first
 line, so the copy keeps the product's line numbers. A continuous assignment that holds
 ``$signed``, a signed constant, a right shift, a division or a power builds alone under
-``build/mutants/<id>/``, because the select would widen both arms to the wider of the two
+``$(BUILD)/mutants/<id>/``, because the select would widen both arms to the wider of the two
 and could change the product arm (``m045`` today). A row whose line cannot be split this way
 builds alone too, and ``scripts/mutants.py run --alone IDS`` builds the named rows alone.
 A survivor listed as equivalent is proved on a copy with only its own row applied.
@@ -1246,10 +1246,27 @@ the MIN and MAX compare.
 
 Each row names the test that kills it. A top-level test of ``dv/tests/list.txt`` or
 ``dv/tests/litmus.txt`` is preferred, and a unit testbench is named only where no top-level
-test that was tried kills the row. ``scripts/mutants.py hunt`` builds a row once and runs a
-list of tests on it until one fails, which is how the tests of rows ``m042`` onward were
-chosen. Rows ``m002`` to ``m041`` keep the tests they were drawn with, mostly unit
-testbenches.
+test that was tried kills the row. ``make hunt MUTANTS="IDS" TESTS="TESTS"`` applies each
+row to a copy of its own under ``$(BUILD)/mutants/hunt/``, builds each testbench once there
+and runs the tests in the order given until one fails. This is how the tests of rows
+``m042`` onward were chosen. Rows ``m002`` to ``m041`` keep the tests they were drawn with,
+mostly unit testbenches.
+
+Hunt builds and runs each test by the same steps as ``make test``, with the simulator
+commands that make gives, and judges it as ``make test`` does. A test listed under a derived
+name (``random_a2_s606007`` runs ``random_a2`` on seed 606007) passes on its base test's
+PASS line. Hunt prints the verdict of every test it ran, then each row's outcome and the test
+that ended its hunt:
+
+* A failing test kills the row, and a stop by the cycle watchdog is such a failure.
+* A time-out or a build error ends the row's hunt unkilled.
+* A row that passes every test survives.
+
+Rows listed in ``dv/mutants/resolved.tsv`` are not hunted. When no row is left, hunt prints
+"no row left to kill" and exits 0. Otherwise it exits 0 only when every row was killed. A
+row that builds alone in ``make mutants`` goes through the same steps with its own test.
+Both targets take the simulator commands from make, and the script stops with an error
+when it is run without them.
 
 A row that no test kills is proved equivalent, waived, or listed as a weakness of the
 testbench, with its reason in ``dv/mutants/resolved.tsv``. At most two rows may be waived or
