@@ -1266,13 +1266,43 @@ Rows listed in ``dv/mutants/resolved.tsv`` are not hunted. When no row is left, 
 "no row left to kill" and exits 0. Otherwise it exits 0 only when every row was killed. A
 row that builds alone in ``make mutants`` goes through the same steps with its own test.
 Both targets take the simulator commands from make, and the script stops with an error
-when it is run without them.
+when it is run without them. Hunt runs no baseline, so a test that fails on the unmutated
+tree would be taken as a kill. Each test named should first pass ``make test``.
+
+We ran the two targets and ``make test`` with ``JOBS=1`` on a build folder of their own:
+
+==== ================= ===================================================== =======
+Run  Target            Outcome                                               Time
+==== ================= ===================================================== =======
+1    ``make mutants``  0 killed, 9 proved equivalent, "no row left to kill", 1,092 s
+                       passed
+2    ``make hunt``     ``m076`` killed (checker) in ``random_a2_s606007``    180 s
+3    ``make hunt``     ``random_a2_s606007`` passed on both rows, ``m057``   576 s
+                       killed by ``tb_array`` and ``m098`` by ``tb_mshr``
+4    ``make test``     both tests and the coverage check passed              214 s
+==== ================= ===================================================== =======
+
+The runs set these variables:
+
+1. ``MUTANTS="m023 m026 m044 m045 m053 m067 m079 m082 m129"``, the nine rows proved
+   equivalent.
+2. ``MUTANTS=m076 TESTS="random_a2_s606007 random_a2 random_s3"``. The first test stopped at
+   the eviction checker's ``a_vic_invalid_first``, so the other two did not run.
+3. ``MUTANTS="m057 m098" TESTS="random_a2_s606007 tb_array tb_mshr"``.
+4. ``TESTS="tb_csr hit_latency"``, after the change to the Makefile.
+
+The nine equivalent rows took 263 s of shared builds, 52 s of baseline and 776 s for the
+rows, among them ``m045`` built alone. Each log of ``random_a2_s606007`` shows the run on seed
+606007 and its line ``PASS random_a2`` where it passed. No four-state test was run, so the
+four-state paths of both targets have not been run with the commands passed to the runner.
 
 A row that no test kills is proved equivalent, waived, or listed as a weakness of the
 testbench, with its reason in ``dv/mutants/resolved.tsv``. At most two rows may be waived or
 listed as weaknesses together. ``make mutants`` fails when a row is open (a survivor not
 listed, a build error, a time-out, or a test that fails on the unmutated tree) or when fewer
-than 90% of the rows not proved equivalent are killed.
+than 90% of the rows not proved equivalent are killed. A list of rows that are all proved
+equivalent leaves no row to kill, and ``make mutants`` prints "no row left to kill" and
+passes on it.
 
 Both provers read the files of the row's unit folders from the product tree and from a copy
 that holds only that row, and flatten each side under the row's top module in Yosys. The two
