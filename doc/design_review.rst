@@ -251,7 +251,9 @@ or run that covers it. A test marked "planned" does not exist yet.
        maximum outputs.
      - ``make synth`` and ``make layout`` under the new constraints: in layout attempt 5
        the worst S1 input path has +115.2 ps at WC (+8.3 ps in attempt 4), and 58,878
-       hold buffers were inserted (79,391 in attempt 4)
+       hold buffers were inserted (79,391 in attempt 4). In attempt 6, the layout of
+       release 1.0 by ``make pnr``, the worst S1 input path has +210.8 ps and 57,478 hold
+       buffers were inserted
    * - 26
      - The offsets are typed in before any tree exists, and the flow takes one value
        for both corners. With the BC spread (34.1 ps) used, every WC input setup path
@@ -270,8 +272,8 @@ or run that covers it. A test marked "planned" does not exist yet.
      - Low (protocol)
      - The second beat waits on the channel. The interface specification allows cycles
        between the two beats of a grant, which the testbench's L2 model already sent
-       (``beat_gap``), and the message model's argument covers the gap. This keeps the
-       holding register at one beat of 256 bits instead of two.
+       (``beat_gap``), and the message model runs the two beats with any gap between
+       them. This keeps the holding register at one beat of 256 bits instead of two.
      - ``grant_hold_data``, ``make model``
    * - 28
      - A ReleaseAck held while no fill buffer is free would keep ready low for its
