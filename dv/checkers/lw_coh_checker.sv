@@ -228,8 +228,10 @@ module lw_coh_checker #(
       gnt_take && !taken_valid && mshr_gnt_ready |-> msg_valid);
   a_gnt_stall_only_behind_held :
   assert property (@(posedge clk) disable iff (!rst_n) taken_valid && !msg_valid |-> !gnt_ready);
+  // The reset is also sampled here, because disable iff reads its current value and the
+  // edge that releases it would otherwise check the ready of the cycle before.
   a_gnt_ready_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) !taken_valid |-> gnt_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n === 1'b1 && !taken_valid |-> gnt_ready);
   a_gnt_held_rack_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       taken_valid && taken.op == GNT_RACK |-> msg_valid && gnt_ready);
