@@ -29,7 +29,6 @@ module lw_pf_table #(
 
   integer i;
   integer j;
-  integer k;
 
   // Position of the pair (first, second), first below second, in the age bits.
   function integer pair;
@@ -73,25 +72,10 @@ module lw_pf_table #(
 
   // FREE ENTRIES
   // The lowest and the second lowest invalid entries, as one-hot vectors.
-  reg [ENTRIES-1:0] free_first;
-  reg [ENTRIES-1:0] free_second;
-  reg               one_free;
-
-  always @* begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      free_first[i]  = !valid_q[i];
-      free_second[i] = 1'b0;
-      for (j = 0; j < i; j = j + 1) begin
-        free_first[i] = free_first[i] && valid_q[j];
-        one_free = !valid_q[j];
-        for (k = 0; k < i; k = k + 1) begin
-          if (k != j) one_free = one_free && valid_q[k];
-        end
-        free_second[i] = free_second[i] || one_free;
-      end
-      free_second[i] = free_second[i] && !valid_q[i];
-    end
-  end
+  wire [ENTRIES-1:0] free_all = ~valid_q;
+  wire [ENTRIES-1:0] free_first = free_all & (~free_all + 1'b1);
+  wire [ENTRIES-1:0] free_rest = free_all & ~free_first;
+  wire [ENTRIES-1:0] free_second = free_rest & (~free_rest + 1'b1);
 
   wire any_free = !(&valid_q);
   wire two_free = |free_second;
@@ -170,16 +154,12 @@ module lw_pf_table #(
   end
 
   // ISSUE PICK
-  reg [ENTRIES-1:0] pick;
-  reg [ LINE_W-1:0] pick_line;
+  wire [ENTRIES-1:0] pick = can_issue & (~can_issue + 1'b1);
+  reg  [ LINE_W-1:0] pick_line;
 
   always @* begin
     pick_line = {LINE_W{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      pick[i] = can_issue[i];
-      for (j = 0; j < i; j = j + 1) pick[i] = pick[i] && !can_issue[j];
-      pick_line = pick_line | ({LINE_W{pick[i]}} & {page_q[i], next_idx[i]});
-    end
+    for (i = 0; i < ENTRIES; i = i + 1) pick_line = pick_line | ({LINE_W{pick[i]}} & {page_q[i], next_idx[i]});
   end
 
   wire [ENTRIES-1:0] issued = enable ? pick : {ENTRIES{1'b0}};
