@@ -227,6 +227,21 @@ typedef struct {
   int fault;
 } pte_t;
 
+// WRITE INTO THE L1'S COPY OF A LINE, somewhere after since and by now
+typedef struct {
+  longint unsigned line;
+  int since;
+  int now;
+  bit sure;  // clear for an LR or a failed SC, which may still have dirtied the line
+} line_write_t;
+
+// RELEASEDATA OF AN E LINE with no write yet seen after its grant
+typedef struct {
+  longint unsigned line;
+  int grant;
+  int cycle;
+} clean_release_t;
+
 // REFERENCE MODEL
 class tb_model;
   byte unsigned mem[longint unsigned];
@@ -270,12 +285,7 @@ class tb_model;
   bit hazard_check;                  // set by an L2 model that reports its grant beats
   longint unsigned drained_lines[$];  // lines known to be written, for coverage
   int first_undrained[longint unsigned];  // (line << 1) | thread, first commit not known to be written
-
-  // writes into the L1's copy of a line, each somewhere after since and by now
-  longint unsigned written_line[$];
-  int written_since[$];
-  int written_now[$];
-  bit written_sure[$];   // clear for an LR or a failed SC, which may still have dirtied the line
+  line_write_t written[$];
 
   function new();
     for (int t = 0; t < 2; t++) begin
@@ -448,10 +458,7 @@ class tb_model;
     own_commit.delete();
     drained_lines.delete();
     first_undrained.delete();
-    written_line.delete();
-    written_since.delete();
-    written_now.delete();
-    written_sure.delete();
+    written.delete();
     drained_at[0] = -1000;
     drained_at[1] = -1000;
   endfunction
@@ -477,10 +484,7 @@ class tb_model;
   // Passed to the L2 model, which judges write-backs by them.
   function void line_written(longint unsigned line, int since, int now, bit sure);
     if (!hazard_check) return;
-    written_line.push_back(line);
-    written_since.push_back(since);
-    written_now.push_back(now);
-    written_sure.push_back(sure);
+    written.push_back('{line: line, since: since, now: now, sure: sure});
   endfunction
 
   // A byte may still sit in the thread's committed store buffer.
@@ -701,9 +705,7 @@ class tb_l2;
   int wb_owed[longint unsigned];      // cycle by which the L1 wrote its copy, nothing moved since
   int e_grant[longint unsigned];      // the line's last move was a GrantData with E, in this cycle
   bit e_written[longint unsigned];    // a write may have followed that grant
-  longint unsigned clean_rel_line[$]; // ReleaseData of an E line with no write yet seen after the grant
-  int clean_rel_grant[$];
-  int clean_rel_cycle[$];
+  clean_release_t clean_releases[$];
 
   function new(tb_model mm);
     m = mm;
@@ -738,9 +740,7 @@ class tb_l2;
     wb_owed.delete();
     e_grant.delete();
     e_written.delete();
-    clean_rel_line.delete();
-    clean_rel_grant.delete();
-    clean_rel_cycle.delete();
+    clean_releases.delete();
   endfunction
 
   function bit [511:0] rd_line(longint unsigned line);
@@ -895,32 +895,23 @@ class tb_l2;
   endfunction
 
   function void take_writes();
-    while (m.written_line.size() > 0) begin
-      longint unsigned line;
-      int since, now;
-      bit sure;
-      line = m.written_line.pop_front();
-      since = m.written_since.pop_front();
-      now = m.written_now.pop_front();
-      sure = m.written_sure.pop_front();
-      if (sure && get_dir(line) == 2 && data_moved.exists(line) && data_moved[line] < since) wb_owed[line] = now;
-      if (e_grant.exists(line) && now >= e_grant[line]) e_written[line] = 1;
-      for (int i = clean_rel_line.size() - 1; i >= 0; i--)
-        if (clean_rel_line[i] == line && since <= clean_rel_cycle[i] && now >= clean_rel_grant[i]) begin
-          clean_rel_line.delete(i);
-          clean_rel_grant.delete(i);
-          clean_rel_cycle.delete(i);
-        end
+    while (m.written.size() > 0) begin
+      line_write_t w;
+      w = m.written.pop_front();
+      if (w.sure && get_dir(w.line) == 2 && data_moved.exists(w.line) && data_moved[w.line] < w.since)
+        wb_owed[w.line] = w.now;
+      if (e_grant.exists(w.line) && w.now >= e_grant[w.line]) e_written[w.line] = 1;
+      for (int i = clean_releases.size() - 1; i >= 0; i--)
+        if (clean_releases[i].line == w.line && w.since <= clean_releases[i].cycle && w.now >= clean_releases[i].grant)
+          clean_releases.delete(i);
     end
   endfunction
 
   function void check_clean_releases();
-    foreach (clean_rel_line[i])
+    foreach (clean_releases[i])
       protocol($sformatf("ReleaseData for line %h first presented in cycle %0d, granted in E in cycle %0d and not written since, so it was owed when the line was acquired",
-                         clean_rel_line[i] << 6, clean_rel_cycle[i], clean_rel_grant[i]));
-    clean_rel_line.delete();
-    clean_rel_grant.delete();
-    clean_rel_cycle.delete();
+                         clean_releases[i].line << 6, clean_releases[i].cycle, clean_releases[i].grant));
+    clean_releases.delete();
   endfunction
 
   // OBSERVE ONE CYCLE
@@ -943,11 +934,8 @@ class tb_l2;
       if (!rel_pending.exists(s_rel_addr >> 6)) trace(s_rel_addr >> 6, $sformatf("ReleaseData presented, source %0d", s_rel_source));
       if (!rel_noted.exists(s_rel_addr >> 6)) begin
         rel_noted[s_rel_addr >> 6] = 1;
-        if (e_grant.exists(s_rel_addr >> 6) && !e_written.exists(s_rel_addr >> 6)) begin
-          clean_rel_line.push_back(s_rel_addr >> 6);
-          clean_rel_grant.push_back(e_grant[s_rel_addr >> 6]);
-          clean_rel_cycle.push_back(cycle);
-        end
+        if (e_grant.exists(s_rel_addr >> 6) && !e_written.exists(s_rel_addr >> 6))
+          clean_releases.push_back('{line: s_rel_addr >> 6, grant: e_grant[s_rel_addr >> 6], cycle: cycle});
         line_moved(s_rel_addr >> 6, 0);
         m.line_taken(s_rel_addr >> 6, -1, cycle, cycle, 1, $sformatf("line evicted, ReleaseData presented in cycle %0d", cycle));
       end
