@@ -123,11 +123,11 @@ or run that covers it. A test marked "planned" does not exist yet.
        machine near the end of clock tree synthesis. The third routed with no DRC
        violation and met setup, hold, recovery and removal at both corners, and the
        reduced build routed too ("Timing constraints", section Layout). The design
-       as it stands was then laid out four times for sign-off ("Timing constraints",
-       section Sign-off layouts). The last routes every net with no DRC violation in
-       7.9 GB, and meets setup at both corners, hold at WC, recovery and removal.
-       It misses hold at BC on output ends, which the README lists as a known issue.
-       Its routed netlist passed the eight netlist tests from unknown values.
+       of release 1.0 was laid out for sign-off ("Timing constraints", section
+       Sign-off layouts). Its layout routes every net with no DRC violation and meets
+       setup, hold, recovery and removal at both corners (hold +62.3 ps at WC and
+       +37.0 ps at BC). Its routed netlist passed the eight netlist tests from unknown
+       values.
      - ``make layout``, ``make gls``
    * - 14
      - A probe invalidates a line one cycle after a younger load read its tags. The
