@@ -57,5 +57,11 @@ rtl/amo/lw_amo_alu.v
 rtl/amo/lw_amo_port.v
 rtl/amo/lw_amo_resv.v
 
+// STRIDE PREFETCHER
+rtl/pf/lw_pf_port.v
+rtl/pf/lw_pf.v
+rtl/pf/lw_pf_table.v
+rtl/pf/lw_pf_queue.v
+
 // CONFIGURATION AND COUNTERS
 rtl/csr/lw_csr.v
