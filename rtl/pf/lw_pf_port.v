@@ -140,7 +140,8 @@ module lw_pf_port #(
     end
   end
 
-  wire rs_pass = rs_valid_q && mnt_rsp_valid && !mnt_rsp_hit && !rs_held_q && !rs_held;
+  wire rs_pass = rs_valid_q && mnt_rsp_valid && !mnt_rsp_hit && !rs_held_q && !rs_held &&
+                 pf_enable[rs_thread_q];
   wire rs_drop = rs_valid_q && !rs_pass;
 
   reg              al_valid_q;
@@ -163,7 +164,7 @@ module lw_pf_port #(
 
   // ALLOCATION
   // The write-back and victim check is made again in the allocation cycle. The request
-  // itself comes from flops, and only this check gates it.
+  // itself comes from flops, and only this check and the enable gate it.
   reg al_held;
 
   always @(*) begin
@@ -173,7 +174,7 @@ module lw_pf_port #(
     end
   end
 
-  assign pf_req_valid  = al_valid_q && !al_held;
+  assign pf_req_valid  = al_valid_q && !al_held && pf_enable[al_thread_q];
   assign pf_req_thread = al_thread_q;
   assign pf_req_line   = al_line_q;
 

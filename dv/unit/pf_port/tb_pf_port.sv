@@ -162,7 +162,9 @@ module tb_pf_port;
   localparam int C_GRANTED_THREAD1 = 11;
   localparam int C_USE_FIRST = 12;
   localparam int C_TWO_DROPS = 13;
-  localparam int COVERS = 14;
+  localparam int C_DISABLED_RESPONSE = 14;
+  localparam int C_DISABLED_ALLOC = 15;
+  localparam int COVERS = 16;
 
   int    cov_count[COVERS];
   string cov_name [COVERS];
@@ -182,6 +184,8 @@ module tb_pf_port;
     cov_name[C_GRANTED_THREAD1]      = "request of thread 1 granted";
     cov_name[C_USE_FIRST]            = "first use trains the prefetcher";
     cov_name[C_TWO_DROPS]            = "two port drops of one thread in one cycle";
+    cov_name[C_DISABLED_RESPONSE]    = "enable low at response";
+    cov_name[C_DISABLED_ALLOC]       = "enable low at allocation";
     for (int k = 0; k < COVERS; k++) cov_count[k] = 0;
   end
 
@@ -254,7 +258,8 @@ module tb_pf_port;
       check(pf_cnt_useful == dut.u_pf.cnt_useful, "useful count");
 
       // allocation
-      expect_req = al_slot.valid && !al_slot.held && !in_wbb(al_slot.line) && !is_victim(al_slot.line);
+      expect_req = al_slot.valid && !al_slot.held && !in_wbb(al_slot.line) && !is_victim(al_slot.line) &&
+                   pf_enable[al_slot.thread];
       check(pf_req_valid == expect_req, $sformatf("request valid %0b, expected %0b", pf_req_valid, expect_req));
       if (expect_req && pf_req_valid) begin
         check(pf_req_line == al_slot.line, $sformatf("request line %h, expected %h", pf_req_line, al_slot.line));
@@ -263,6 +268,7 @@ module tb_pf_port;
       if (al_slot.valid) begin
         if (!al_slot.held && in_wbb(al_slot.line)) cov_count[C_HELD_ALLOC_WBB]++;
         if (!al_slot.held && is_victim(al_slot.line)) cov_count[C_HELD_ALLOC_VICTIM]++;
+        if (!al_slot.held && !pf_enable[al_slot.thread]) cov_count[C_DISABLED_ALLOC]++;
         if (expect_req && pf_req_grant) begin
           cov_count[C_GRANTED]++;
           if (al_slot.thread) cov_count[C_GRANTED_THREAD1]++;
@@ -280,8 +286,9 @@ module tb_pf_port;
         if (!rs_slot.held && in_wbb(rs_slot.line)) cov_count[C_HELD_RESPONSE_WBB]++;
         if (!rs_slot.held && is_victim(rs_slot.line)) cov_count[C_HELD_RESPONSE_VICTIM]++;
         if (!rs_slot.held && inst_valid && inst_line == rs_slot.line) cov_count[C_INSTALL_RESPONSE]++;
+        if (!rs_slot.held && !pf_enable[rs_slot.thread]) cov_count[C_DISABLED_RESPONSE]++;
         rs_next.held = rs_slot.held || mnt_rsp_hit || in_wbb(rs_slot.line) || is_victim(rs_slot.line) ||
-                       (inst_valid && inst_line == rs_slot.line);
+                       (inst_valid && inst_line == rs_slot.line) || !pf_enable[rs_slot.thread];
         if (rs_next.held) own[rs_slot.thread]++;
       end
 
@@ -406,7 +413,7 @@ module tb_pf_port;
   task automatic run_random(int cycles);
     repeat (cycles) begin
       if (chance(1)) pf_degree = {4'(1 + pick(8)), 4'(1 + pick(8))};
-      if (chance(1)) pf_enable = chance(80) ? 2'b11 : 2'(pick(4));
+      if (chance(2)) pf_enable = chance(70) ? 2'b11 : 2'(pick(4));
       drive_cycle();
       tick();
     end
