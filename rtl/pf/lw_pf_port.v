@@ -181,23 +181,22 @@ module lw_pf_port #(
   wire al_drop = al_valid_q && !(pf_req_valid && pf_req_grant);
 
   // COUNTS
-  // The port's own drops reach the counters one cycle late, to keep the grant off the
-  // counter adders.
-  reg [1:0] rs_drop_q;
-  reg [1:0] al_drop_q;
+  // Drops reach the counters one cycle late, to keep the grant and the queue's drop logic
+  // off the counter adders.
+  wire [1:0] rs_drop_thread = {rs_drop && rs_thread_q, rs_drop && !rs_thread_q};
+  wire [1:0] al_drop_thread = {al_drop && al_thread_q, al_drop && !al_thread_q};
+  reg  [5:0] drop_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rs_drop_q <= 2'b00;
-      al_drop_q <= 2'b00;
+      drop_q <= 6'd0;
     end else begin
-      rs_drop_q <= {rs_drop && rs_thread_q, rs_drop && !rs_thread_q};
-      al_drop_q <= {al_drop && al_thread_q, al_drop && !al_thread_q};
+      drop_q[2:0] <= queue_drop[2:0] + {2'b00, rs_drop_thread[0]} + {2'b00, al_drop_thread[0]};
+      drop_q[5:3] <= queue_drop[5:3] + {2'b00, rs_drop_thread[1]} + {2'b00, al_drop_thread[1]};
     end
   end
 
-  assign pf_cnt_drop[2:0] = queue_drop[2:0] + {2'b00, rs_drop_q[0]} + {2'b00, al_drop_q[0]};
-  assign pf_cnt_drop[5:3] = queue_drop[5:3] + {2'b00, rs_drop_q[1]} + {2'b00, al_drop_q[1]};
-  assign pf_cnt_sent      = pf_sent;
+  assign pf_cnt_drop = drop_q;
+  assign pf_cnt_sent = pf_sent;
 
 endmodule

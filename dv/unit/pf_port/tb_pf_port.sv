@@ -201,10 +201,8 @@ module tb_pf_port;
 
   slot_t rs_slot;
   slot_t al_slot;
-  int    model_drop [2];
-  int    queue_drop [2];
-  int    port_drop  [2];
-  logic  model_drop_q [2];
+  int    drop_last  [2];  // drops of the last cycle, which the counts carry in this one
+  int    drops_seen;
 
   function automatic bit in_wbb(line_t line);
     for (int e = 0; e < WBB_ENTRIES; e++) begin
@@ -220,12 +218,7 @@ module tb_pf_port;
   function automatic void clear_model();
     rs_slot = '0;
     al_slot = '0;
-    for (int t = 0; t < 2; t++) begin
-      model_drop[t]   = 0;
-      queue_drop[t]   = 0;
-      port_drop[t]    = 0;
-      model_drop_q[t] = 1'b0;
-    end
+    for (int t = 0; t < 2; t++) drop_last[t] = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -304,12 +297,13 @@ module tb_pf_port;
         if (rs_slot.valid) cov_count[C_BACK_TO_BACK]++;
       end
 
-      // drops, the port's own one cycle late
+      // drops, one cycle late
       for (int t = 0; t < 2; t++) begin
         if (own[t] == 2) cov_count[C_TWO_DROPS]++;
-        queue_drop[t] += int'(dut.u_pf.cnt_drop[3*t+:3]);
-        port_drop[t]  += int'(pf_cnt_drop[3*t+:3]);
-        model_drop[t] += own[t];
+        check(int'(pf_cnt_drop[3*t+:3]) == drop_last[t],
+              $sformatf("thread %0d drop count %0d, expected %0d", t, pf_cnt_drop[3*t+:3], drop_last[t]));
+        if (drop_last[t] != 0) drops_seen++;
+        drop_last[t] = int'(dut.u_pf.cnt_drop[3*t+:3]) + own[t];
       end
 
       al_slot = rs_next;
@@ -436,14 +430,6 @@ module tb_pf_port;
     end
   endtask
 
-  function automatic void check_drops();
-    for (int t = 0; t < 2; t++) begin
-      check(port_drop[t] == queue_drop[t] + model_drop[t],
-            $sformatf("thread %0d drops %0d, expected %0d queue and %0d port", t, port_drop[t], queue_drop[t],
-                      model_drop[t]));
-    end
-  endfunction
-
   // MAIN
   initial begin
     int unsigned seed;
@@ -457,6 +443,7 @@ module tb_pf_port;
     end
     for (int e = 0; e < WBB_ENTRIES; e++) wbb_entry[e] = '0;
     pending_rsp = 0;
+    drops_seen  = 0;
     clear_model();
 
     #1 rst_n = 1'b0;
@@ -474,7 +461,6 @@ module tb_pf_port;
     phase = "quiet";
     pf_enable = 2'b11;
     quiet(64);
-    check_drops();
 
     // A reset in the middle of traffic empties the pipeline.
     phase = "reset";
@@ -489,7 +475,7 @@ module tb_pf_port;
     phase = "after reset";
     run_random(2000);
     quiet(64);
-    check_drops();
+    check(drops_seen > 0, "no drop was counted");
 
     $display("cover counters:");
     missed = 1'b0;
