@@ -38,6 +38,14 @@ module lw_mshr_checker #(
     input logic [FILL_BUFFERS*LINE_W-1:0] fb_line,
     input logic [                    3:0] mshr_floor,
     input logic [   2*(MSHR_IDX_W+1)-1:0] occ,
+    input logic [   2*(MSHR_IDX_W+1)-1:0] dem,
+    input logic [              MSHRS-1:0] mshr_free,
+    input logic [              MSHRS-1:0] mshr_pf,
+    input logic [                    1:0] acq_op,
+    input logic [         MSHR_IDX_W-1:0] acq_mshr,
+    input logic                           pf_req_valid,
+    input logic [             LINE_W-1:0] pf_req_line,
+    input logic                           pf_req_grant,
     input logic                           acq_valid,
     input logic [               PA_W-1:0] acq_addr,
     input logic                           acq_ready,
@@ -252,7 +260,7 @@ module lw_mshr_checker #(
         held_line = 1'b1;
       for (int f = 0; f < FILL_BUFFERS; f++)
       if (fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == req_pa_s3[p*PA_W+6+:LINE_W]) held_line = 1'b1;
-      mine = {1'b0, occ[req_thread_s3[p]*CNT_W+:CNT_W]};
+      mine = {1'b0, dem[req_thread_s3[p]*CNT_W+:CNT_W]};
       if (p == 1 && req_valid_s3[0] && req_alloc_s3[0] && req_thread_s3[0] == req_thread_s3[1])
         mine = mine + 1'b1;
       floor_check[p] = rst_n && !floor_moved && req_valid_s3[p] && req_alloc_s3[p] && !held_line &&
@@ -275,6 +283,48 @@ module lw_mshr_checker #(
         floor_check[p] |=> rsp_kind_s4[p*2+:2] != MK_REFUSED)
     else $error("lw_mshr: port %0d refused below its floor", p);
   end
+
+  // FLOOR RESERVES
+  // Every grant leaves the free MSHRs covering both floor reserves, and every free adds as much
+  // to the free count as to a reserve, so the reserves stay covered in every cycle until the
+  // floor register is written.
+  logic [CNT_W:0] free_total;
+  logic [CNT_W:0] reserve_sum;
+
+  always_comb begin
+    free_total  = '0;
+    reserve_sum = '0;
+    for (int m = 0; m < MSHRS; m++) free_total = free_total + (CNT_W + 1)'(mshr_free[m]);
+    for (int t = 0; t < 2; t++)
+      if (dem[t*CNT_W+:CNT_W] < floor_eff)
+        reserve_sum = reserve_sum + {1'b0, floor_eff - dem[t*CNT_W+:CNT_W]};
+  end
+
+  a_floor_reserves_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !floor_moved |-> free_total >= reserve_sum)
+  else $error("lw_mshr: %0d free MSHRs below the floor reserves of %0d", free_total, reserve_sum);
+
+  // PREFETCH MSHRS
+  a_prefetch_gets_only :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_valid && mshr_pf[acq_mshr] |-> acq_op == 2'd0)
+  else $error("lw_mshr: prefetch MSHR %0d sends acquire op %0d", acq_mshr, acq_op);
+
+  logic pf_line_held;
+
+  always_comb begin
+    pf_line_held = 1'b0;
+    for (int m = 0; m < MSHRS; m++)
+      if (mshr_valid[m] && mshr_line[m*LINE_W+:LINE_W] == pf_req_line) pf_line_held = 1'b1;
+    for (int f = 0; f < FILL_BUFFERS; f++)
+      if (fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == pf_req_line) pf_line_held = 1'b1;
+    for (int p = 0; p < 2; p++)
+      if (al_valid[p] && req_pa_s3[p*PA_W+6+:LINE_W] == pf_req_line) pf_line_held = 1'b1;
+  end
+
+  a_prefetch_grant_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pf_req_grant |-> pf_req_valid && !sm_req_valid && !pf_line_held)
+  else $error("lw_mshr: prefetch for line %h granted beside a store miss or a holder", pf_req_line);
 
   // ACQUIRE AGAINST THE WRITE-BACK BUFFER
   logic acq_in_wbb;
@@ -546,7 +596,7 @@ module lw_mshr_checker #(
   always_comb begin
     logic [CNT_W:0] mine;
     logic held;
-    mine = {1'b0, occ[sm_req_thread*CNT_W+:CNT_W]};
+    mine = {1'b0, dem[sm_req_thread*CNT_W+:CNT_W]};
     for (int p = 0; p < 2; p++)
       if (al_valid[p] && al_thread[p] == sm_req_thread) mine = mine + 1'b1;
     held = 1'b0;
@@ -593,6 +643,7 @@ module lw_mshr_checker #(
     logic [CNT_W-1:0] free_now;
     logic [CNT_W-1:0] free_left;
     logic [CNT_W-1:0] mine;
+    logic [CNT_W-1:0] mine_dem;
     logic [CNT_W-1:0] other;
     logic [CNT_W-1:0] need;
     logic [LINE_W-1:0] line;
@@ -629,11 +680,14 @@ module lw_mshr_checker #(
       if (p == 1 && u_alloc.al_valid[0] && req_pa_s3[6+:LINE_W] == line) holder = 1'b1;
 
       mine = occ[t*CNT_W+:CNT_W];
-      other = occ[!t*CNT_W+:CNT_W];
+      mine_dem = dem[t*CNT_W+:CNT_W];
+      other = dem[!t*CNT_W+:CNT_W];
       free_left = free_now;
       if (p == 1 && u_alloc.al_valid[0]) begin
-        if (u_alloc.al_thread[0] == t) mine = mine + 1'b1;
-        else other = other + 1'b1;
+        if (u_alloc.al_thread[0] == t) begin
+          mine = mine + 1'b1;
+          mine_dem = mine_dem + 1'b1;
+        end else other = other + 1'b1;
         free_left = free_left - 1'b1;
       end
       need = (floor_eff > other) ? floor_eff - other : '0;
@@ -643,7 +697,7 @@ module lw_mshr_checker #(
       if (u_alloc.tw_valid[p] && !u_alloc.al_valid[p]) cov_merge[t] = 1'b1;
       if (refused && holder && !holder_nodata) cov_targets_full[t] = 1'b1;
       if (refused && !holder) begin
-        if (mine == floor_eff) cov_refuse_floor[t] = 1'b1;
+        if (mine_dem == floor_eff) cov_refuse_floor[t] = 1'b1;
         else if (free_left != '0 && mine >= CNT_W'(MSHRS) - floor_eff) cov_refuse_cap[t] = 1'b1;
         else if (free_left > need && u_alloc.refused_recent[!t] && mine >= CNT_W'(MSHRS / 2))
           cov_refuse_fair[t] = 1'b1;
@@ -742,6 +796,14 @@ bind lw_mshr lw_mshr_checker #(
     .fb_line      (fb_line),
     .mshr_floor   (mshr_floor),
     .occ          (occ),
+    .dem          (dem),
+    .mshr_free    (mshr_free),
+    .mshr_pf      (mshr_pf),
+    .acq_op       (acq_op),
+    .acq_mshr     (acq_mshr),
+    .pf_req_valid (pf_req_valid),
+    .pf_req_line  (pf_req_line),
+    .pf_req_grant (pf_req_grant),
     .acq_valid    (acq_valid),
     .acq_addr     (acq_addr),
     .acq_ready    (acq_ready),

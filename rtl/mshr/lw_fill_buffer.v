@@ -81,6 +81,7 @@ module lw_fill_buffer #(
     output reg  [      2:0] inst_way,
     output reg  [TAG_W-1:0] inst_tag,
     output reg  [      1:0] inst_state,
+    output wire [FB_IDX_W-1:0] inst_fb,
     output reg              touch_valid,
     output reg  [SET_W-1:0] touch_set,
     output reg  [      2:0] touch_way,
@@ -254,6 +255,7 @@ module lw_fill_buffer #(
     inst_way   = way[inst_sel];
     inst_state = grant_st[inst_sel];
   end
+  assign inst_fb = inst_sel;
 
   // TARGET ANSWER CHOICE
   // The search starts at the buffer after the last one answered. With a fixed order, new

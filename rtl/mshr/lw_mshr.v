@@ -47,6 +47,15 @@ module lw_mshr #(
     input  wire [   LINE_W-1:0] line_chk_line,
     output reg                  line_chk_busy,
 
+    // PREFETCH REQUESTS AND TRAINING
+    input  wire              pf_req_valid,
+    input  wire              pf_req_thread,
+    input  wire [LINE_W-1:0] pf_req_line,
+    output wire              pf_req_grant,
+    output wire [       1:0] pf_sent,
+    output reg  [       1:0] trn_valid_s3,
+    output reg  [       1:0] trn_useful_s3,
+
     // VICTIM CHOICE
     output wire                          vic_req_valid,
     output wire [        MSHR_IDX_W-1:0] vic_req_mshr,
@@ -86,6 +95,7 @@ module lw_mshr #(
     output wire [      2:0] inst_way,
     output wire [TAG_W-1:0] inst_tag,
     output wire [      1:0] inst_state,
+    output wire             inst_pf,
     output wire             touch_valid,
     output wire [SET_W-1:0] touch_set,
     output wire [      2:0] touch_way,
@@ -133,6 +143,9 @@ module lw_mshr #(
   wire [       MSHRS*TARGETS-1:0] mshr_tlive;
   wire [       MSHRS*TARGETS-1:0] mshr_tthr;
   wire [    2*(MSHR_IDX_W+1)-1:0] held;
+  wire [    2*(MSHR_IDX_W+1)-1:0] dem;
+  wire [               MSHRS-1:0] mshr_pf;
+  wire [               MSHRS-1:0] mshr_thread;
   wire [        FILL_BUFFERS-1:0] fb_valid;
   wire [ FILL_BUFFERS*LINE_W-1:0] fb_line;
   wire [      2*FILL_BUFFERS-1:0] fb_present;
@@ -161,6 +174,13 @@ module lw_mshr #(
   wire [              2*PA_W-1:0] al_pa;
   wire                            sm_al_valid;
   wire [          MSHR_IDX_W-1:0] sm_al_idx;
+  wire                            pf_al_valid;
+  wire [          MSHR_IDX_W-1:0] pf_al_idx;
+  wire [                     1:0] use_valid;
+  wire [                     1:0] use_fb;
+  wire [        2*MSHR_IDX_W-1:0] use_midx;
+  wire [          2*FB_IDX_W-1:0] use_fidx;
+  wire [            FB_IDX_W-1:0] inst_fb;
 
   // HAND-OVER
   wire                            mv_valid;
@@ -210,8 +230,13 @@ module lw_mshr #(
       .sm_req_thread(sm_req_thread),
       .sm_req_line  (sm_req_line),
       .sm_req_ready (sm_req_ready),
+      .pf_req_valid (pf_req_valid),
+      .pf_req_thread(pf_req_thread),
+      .pf_req_line  (pf_req_line),
+      .pf_req_grant (pf_req_grant),
       .mshr_floor   (mshr_floor),
       .held         (held),
+      .dem          (dem),
       .mshr_free    (mshr_free),
       .mshr_open    (mshr_open),
       .mshr_busy    (mshr_valid),
@@ -237,7 +262,13 @@ module lw_mshr #(
       .al_thread    (al_thread),
       .al_pa        (al_pa),
       .sm_al_valid  (sm_al_valid),
-      .sm_al_idx    (sm_al_idx)
+      .sm_al_idx    (sm_al_idx),
+      .pf_al_valid  (pf_al_valid),
+      .pf_al_idx    (pf_al_idx),
+      .use_valid    (use_valid),
+      .use_fb       (use_fb),
+      .use_midx     (use_midx),
+      .use_fidx     (use_fidx)
   );
 
   // REDIRECT TO THE BUFFER TAKING THE LINE
@@ -286,6 +317,10 @@ module lw_mshr #(
       .sm_req_line      (sm_req_line),
       .sm_req_upgrade   (sm_req_upgrade),
       .sm_req_way       (sm_req_way),
+      .pf_al_valid      (pf_al_valid),
+      .pf_al_idx        (pf_al_idx),
+      .pf_req_thread    (pf_req_thread),
+      .pf_req_line      (pf_req_line),
       .tw_valid         (twm_valid),
       .tw_midx          (tw_midx),
       .tw_slot          (tw_slot),
@@ -299,7 +334,10 @@ module lw_mshr #(
       .mshr_line        (mshr_line),
       .mshr_tlive       (mshr_tlive),
       .mshr_tthr        (mshr_tthr),
+      .mshr_pf          (mshr_pf),
+      .mshr_thread      (mshr_thread),
       .held             (held),
+      .dem              (dem),
       .vic_req_valid    (vic_req_valid),
       .vic_req_mshr     (vic_req_mshr),
       .vic_req_thread   (vic_req_thread),
@@ -418,6 +456,7 @@ module lw_mshr #(
       .inst_way     (inst_way),
       .inst_tag     (inst_tag),
       .inst_state   (inst_state),
+      .inst_fb      (inst_fb),
       .touch_valid  (touch_valid),
       .touch_set    (touch_set),
       .touch_way    (touch_way),
@@ -452,6 +491,70 @@ module lw_mshr #(
       if (fb_valid[i] && fb_line[i*LINE_W+:LINE_W] == line_chk_line) line_chk_busy = 1'b1;
     end
   end
+
+  // FIRST USE OF A PREFETCHED LINE
+  // The used mark follows the line into its fill buffer and is set there by the install, from
+  // which point the array's prefetched mark stands for it. A buffer read after the install
+  // therefore trains nothing.
+  reg     [       MSHRS-1:0] mshr_used;
+  reg     [FILL_BUFFERS-1:0] fb_pf;
+  reg     [FILL_BUFFERS-1:0] fb_used;
+  reg     [             1:0] use_first;
+  reg     [       MSHRS-1:0] use_mshr_now;
+  reg     [FILL_BUFFERS-1:0] use_fb_now;
+  integer                    u;
+  always @* begin
+    for (u = 0; u < 2; u = u + 1) begin
+      if (use_fb[u])
+        use_first[u] = fb_pf[use_fidx[u*FB_IDX_W+:FB_IDX_W]] && !fb_used[use_fidx[u*FB_IDX_W+:FB_IDX_W]];
+      else
+        use_first[u] = mshr_pf[use_midx[u*MSHR_IDX_W+:MSHR_IDX_W]] &&
+                       !mshr_used[use_midx[u*MSHR_IDX_W+:MSHR_IDX_W]];
+      use_first[u] = use_first[u] && use_valid[u];
+    end
+    if (use_first[0] && use_fb[0] == use_fb[1] &&
+        (use_fb[0] ? use_fidx[0+:FB_IDX_W] == use_fidx[FB_IDX_W+:FB_IDX_W] :
+                     use_midx[0+:MSHR_IDX_W] == use_midx[MSHR_IDX_W+:MSHR_IDX_W]))
+      use_first[1] = 1'b0;
+    trn_useful_s3 = use_first;
+    trn_valid_s3  = use_first | al_valid;
+
+    use_mshr_now = {MSHRS{1'b0}};
+    use_fb_now   = {FILL_BUFFERS{1'b0}};
+    for (u = 0; u < 2; u = u + 1) begin
+      if (use_valid[u] && use_fb[u]) use_fb_now[use_fidx[u*FB_IDX_W+:FB_IDX_W]] = 1'b1;
+      if (use_valid[u] && !use_fb[u]) use_mshr_now[use_midx[u*MSHR_IDX_W+:MSHR_IDX_W]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_used <= {MSHRS{1'b0}};
+      fb_pf     <= {FILL_BUFFERS{1'b0}};
+      fb_used   <= {FILL_BUFFERS{1'b0}};
+    end else begin
+      mshr_used <= mshr_used | use_mshr_now;
+      for (u = 0; u < 2; u = u + 1) begin
+        if (al_valid[u]) mshr_used[al_idx[u*MSHR_IDX_W+:MSHR_IDX_W]] <= 1'b0;
+      end
+      if (sm_al_valid) mshr_used[sm_al_idx] <= 1'b0;
+      if (pf_al_valid) mshr_used[pf_al_idx] <= 1'b0;
+
+      fb_used <= fb_used | use_fb_now;
+      if (inst_valid) fb_used[inst_fb] <= 1'b1;
+      if (mv_valid) begin
+        fb_pf[mv_fb]   <= mshr_pf[mv_src];
+        fb_used[mv_fb] <= mshr_used[mv_src] || use_mshr_now[mv_src];
+      end
+    end
+  end
+
+  assign inst_pf = fb_pf[inst_fb] && !fb_used[inst_fb] && !use_fb_now[inst_fb];
+
+  // PREFETCH ACQUIRE TAKEN
+  wire [MSHR_IDX_W-1:0] acq_mshr = acq_source[MSHR_IDX_W-1:0];
+  wire                  acq_pf_taken = acq_valid && acq_ready && mshr_pf[acq_mshr];
+  assign pf_sent = {acq_pf_taken && mshr_thread[acq_mshr], acq_pf_taken && !mshr_thread[acq_mshr]};
 
   assign occ = held;
   assign err = entry_err || fb_err;

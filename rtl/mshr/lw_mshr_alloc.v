@@ -34,9 +34,16 @@ module lw_mshr_alloc #(
     input  wire [LINE_W-1:0] sm_req_line,
     output reg               sm_req_ready,
 
+    // PREFETCH REQUEST
+    input  wire              pf_req_valid,
+    input  wire              pf_req_thread,
+    input  wire [LINE_W-1:0] pf_req_line,
+    output reg               pf_req_grant,
+
     // POLICY INPUTS
     input wire [                 3:0] mshr_floor,
     input wire [2*(MSHR_IDX_W+1)-1:0] held,
+    input wire [2*(MSHR_IDX_W+1)-1:0] dem,
 
     // MSHR VIEW
     input wire [        MSHRS-1:0] mshr_free,
@@ -70,7 +77,15 @@ module lw_mshr_alloc #(
     output reg [             1:0] al_thread,
     output reg [      2*PA_W-1:0] al_pa,
     output reg                    sm_al_valid,
-    output reg [  MSHR_IDX_W-1:0] sm_al_idx
+    output reg [  MSHR_IDX_W-1:0] sm_al_idx,
+    output reg                    pf_al_valid,
+    output reg [  MSHR_IDX_W-1:0] pf_al_idx,
+
+    // FIRST-USE CANDIDATES
+    output reg [             1:0] use_valid,
+    output reg [             1:0] use_fb,
+    output reg [2*MSHR_IDX_W-1:0] use_midx,
+    output reg [  2*FB_IDX_W-1:0] use_fidx
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
@@ -88,20 +103,29 @@ module lw_mshr_alloc #(
   localparam [6:0] FAIR_WINDOW = 7'd64;
 
   // POLICY
+  // The floor counts demand MSHRs only, the cap and the fair-share limit count all of a thread's.
+  function [CNT_W-1:0] reserve;
+    input [CNT_W-1:0] dem_v;
+    input [CNT_W-1:0] floor_v;
+    begin
+      reserve = (floor_v > dem_v) ? floor_v - dem_v : {CNT_W{1'b0}};
+    end
+  endfunction
+
   function can_take;
+    input [CNT_W-1:0] dem_mine;
     input [CNT_W-1:0] mine;
-    input [CNT_W-1:0] other;
+    input [CNT_W-1:0] dem_other;
     input [CNT_W-1:0] free_now;
     input [CNT_W-1:0] floor_v;
     input blocked;
-    reg [CNT_W-1:0] need;
     reg [CNT_W-1:0] cap;
     begin
-      need = (floor_v > other) ? floor_v - other : {CNT_W{1'b0}};
       cap = ALL - floor_v;
       can_take = (free_now != 0) &&
-                 ((mine < floor_v) ||
-                  ((mine < cap) && (free_now > need) && !(blocked && (mine >= HALF))));
+                 ((dem_mine < floor_v) ||
+                  ((mine < cap) && (free_now > reserve(dem_other, floor_v)) &&
+                   !(blocked && (mine >= HALF))));
     end
   endfunction
 
@@ -159,6 +183,10 @@ module lw_mshr_alloc #(
 
   // REQUEST DECISION
   reg     [     CNT_W-1:0] held_now   [0:1];
+  reg     [     CNT_W-1:0] dem_now    [0:1];
+  reg     [     CNT_W-1:0] cap_eff;
+  reg     [     CNT_W-1:0] pf_reserve;
+  reg     [    LINE_W-1:0] chk_line;
   reg     [     CNT_W-1:0] free_cnt;
   reg     [     MSHRS-1:0] avail;
   reg     [    LINE_W-1:0] line;
@@ -190,6 +218,9 @@ module lw_mshr_alloc #(
   always @* begin
     held_now[0] = held[0+:CNT_W];
     held_now[1] = held[CNT_W+:CNT_W];
+    dem_now[0] = dem[0+:CNT_W];
+    dem_now[1] = dem[CNT_W+:CNT_W];
+    cap_eff = ALL - floor_eff;
     avail = mshr_free;
     free_cnt = {CNT_W{1'b0}};
     for (i = 0; i < MSHRS; i = i + 1) free_cnt = free_cnt + {{(CNT_W - 1) {1'b0}}, mshr_free[i]};
@@ -205,6 +236,10 @@ module lw_mshr_alloc #(
     al_pa = {2 * PA_W{1'b0}};
     pol_refused = 2'b00;
     hit_data = 2'b00;
+    use_valid = 2'b00;
+    use_fb = 2'b00;
+    use_midx = {2 * MSHR_IDX_W{1'b0}};
+    use_fidx = {2 * FB_IDX_W{1'b0}};
     new_line0 = {LINE_W{1'b0}};
 
     for (p = 0; p < 2; p = p + 1) begin
@@ -267,17 +302,23 @@ module lw_mshr_alloc #(
         end
       end
 
+      use_fb[p] = f_hit;
+      use_midx[p*MSHR_IDX_W+:MSHR_IDX_W] = m_sel;
+      use_fidx[p*FB_IDX_W+:FB_IDX_W] = f_sel;
+
       if (req_valid_s3[p]) begin
         if (f_ready) begin
           kind[p] = LW_MK_DATA;
           hit_data[p] = 1'b1;
           hit_word[p] = line_bytes(fb_data[f_sel*512+:512], off);
+          use_valid[p] = 1'b1;
         end else if (f_hit || m_hit || n_hit) begin
           if (!req_alloc_s3[p]) kind[p] = LW_MK_NODATA;
           else if ((f_hit && fb_nodata[f_sel]) || !slot_found || own_cnt >= THREAD_SLOTS)
             kind[p] = LW_MK_REFUSED;
           else begin
             kind[p] = LW_MK_TARGET;
+            use_valid[p] = !n_hit;
             tw_valid[p] = 1'b1;
             tw_fb[p] = f_hit;
             tw_fidx[p*FB_IDX_W+:FB_IDX_W] = f_sel;
@@ -287,7 +328,12 @@ module lw_mshr_alloc #(
         end else if (!req_alloc_s3[p]) begin
           kind[p] = LW_MK_NODATA;
         end else if (can_take(
-                held_now[thr], held_now[!thr], free_cnt, floor_eff, refused_recent[!thr]
+                dem_now[thr],
+                held_now[thr],
+                dem_now[!thr],
+                free_cnt,
+                floor_eff,
+                refused_recent[!thr]
             )) begin
           // Prefer a slot whose rsv entry no fill buffer still uses, so the victim request is not held.
           pick = first_set(avail & ~slot_hold);
@@ -299,6 +345,7 @@ module lw_mshr_alloc #(
           al_pa[p*PA_W+:PA_W] = req_pa_s3[p*PA_W+:PA_W];
           avail[pick[MSHR_IDX_W-1:0]] = 1'b0;
           held_now[thr] = held_now[thr] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+          dem_now[thr] = dem_now[thr] + {{(CNT_W - 1) {1'b0}}, 1'b1};
           free_cnt = free_cnt - {{(CNT_W - 1) {1'b0}}, 1'b1};
           if (p == 0) new_line0 = line;
           tw_valid[p] = 1'b1;
@@ -307,7 +354,7 @@ module lw_mshr_alloc #(
           tw_slot[p*TGT_IDX_W+:TGT_IDX_W] = {TGT_IDX_W{1'b0}};
         end else begin
           kind[p] = LW_MK_REFUSED;
-          pol_refused[thr] = 1'b1;
+          pol_refused[thr] = held_now[thr] < cap_eff;
         end
       end
       tw_data[p*TGT_W+:TGT_W] = {
@@ -320,40 +367,54 @@ module lw_mshr_alloc #(
       };
     end
 
-    // store miss
+    // store miss, then prefetch
+    // A prefetch is never granted beside a store miss, so both share one line search and one pick.
     sm_req_ready = 1'b0;
     sm_al_valid = 1'b0;
     sm_al_idx = {MSHR_IDX_W{1'b0}};
     sm_refused = 2'b00;
+    pf_req_grant = 1'b0;
+    pf_al_valid = 1'b0;
+    chk_line = sm_req_valid ? sm_req_line : pf_req_line;
     m_hit = 1'b0;
     for (i = 0; i < MSHRS; i = i + 1) begin
-      if (mshr_busy[i] && mshr_line[i*LINE_W+:LINE_W] == sm_req_line) m_hit = 1'b1;
+      if (mshr_busy[i] && mshr_line[i*LINE_W+:LINE_W] == chk_line) m_hit = 1'b1;
     end
     for (i = 0; i < FILL_BUFFERS; i = i + 1) begin
-      if (fb_valid[i] && fb_line[i*LINE_W+:LINE_W] == sm_req_line) m_hit = 1'b1;
+      if (fb_valid[i] && fb_line[i*LINE_W+:LINE_W] == chk_line) m_hit = 1'b1;
     end
     for (i = 0; i < 2; i = i + 1) begin
-      if (al_valid[i] && al_pa[i*PA_W+6+:LINE_W] == sm_req_line) m_hit = 1'b1;
+      if (al_valid[i] && al_pa[i*PA_W+6+:LINE_W] == chk_line) m_hit = 1'b1;
     end
     // An Upgrade may take a held slot. Its own way is shown there at once, and the entry file keeps
     // victims out of the buffer's set until the buffer frees.
     pick = first_set(avail & ~slot_hold);
     if (pick[MSHR_IDX_W]) pick = first_set(avail);
-    // Only a policy refusal opens the fair-share window. A line in use or a missing free slot does not.
+    pf_al_idx = pick[MSHR_IDX_W-1:0];
+    // Only a policy refusal below the cap opens the fair-share window. A line in use or a missing
+    // free slot does not.
     if (sm_req_valid && !m_hit) begin
       if (!can_take(
+              dem_now[sm_req_thread],
               held_now[sm_req_thread],
-              held_now[!sm_req_thread],
+              dem_now[!sm_req_thread],
               free_cnt,
               floor_eff,
               refused_recent[!sm_req_thread]
           )) begin
-        sm_refused[sm_req_thread] = 1'b1;
+        sm_refused[sm_req_thread] = held_now[sm_req_thread] < cap_eff;
       end else if (!pick[MSHR_IDX_W]) begin
         sm_req_ready = 1'b1;
         sm_al_valid = 1'b1;
         sm_al_idx = pick[MSHR_IDX_W-1:0];
       end
+    end
+
+    pf_reserve = reserve(dem_now[0], floor_eff) + reserve(dem_now[1], floor_eff);
+    if (pf_req_valid && !sm_req_valid && !m_hit && !pick[MSHR_IDX_W] && free_cnt > pf_reserve &&
+        held_now[pf_req_thread] < cap_eff && !refused_recent[!pf_req_thread]) begin
+      pf_req_grant = 1'b1;
+      pf_al_valid = 1'b1;
     end
   end
 

@@ -30,6 +30,10 @@ module lw_mshr_entry #(
     input wire [      LINE_W-1:0] sm_req_line,
     input wire                    sm_req_upgrade,
     input wire [             2:0] sm_req_way,
+    input wire                    pf_al_valid,
+    input wire [  MSHR_IDX_W-1:0] pf_al_idx,
+    input wire                    pf_req_thread,
+    input wire [      LINE_W-1:0] pf_req_line,
 
     // TARGET WRITES
     input wire [             1:0] tw_valid,
@@ -49,7 +53,10 @@ module lw_mshr_entry #(
     output wire [    MSHRS*LINE_W-1:0] mshr_line,
     output wire [   MSHRS*TARGETS-1:0] mshr_tlive,
     output wire [   MSHRS*TARGETS-1:0] mshr_tthr,
+    output wire [           MSHRS-1:0] mshr_pf,
+    output wire [           MSHRS-1:0] mshr_thread,
     output wire [2*(MSHR_IDX_W+1)-1:0] held,
+    output wire [2*(MSHR_IDX_W+1)-1:0] dem,
 
     // VICTIM
     output wire                           vic_req_valid,
@@ -139,6 +146,7 @@ module lw_mshr_entry #(
   reg [   LINE_W-1:0] line     [        0:MSHRS-1];
   reg [          5:0] first_off[        0:MSHRS-1];
   reg                 thread   [        0:MSHRS-1];
+  reg                 pf       [        0:MSHRS-1];  // prefetch MSHR until freed
   reg [          1:0] op       [        0:MSHRS-1];
   reg [          2:0] way      [        0:MSHRS-1];
   reg                 way_ok   [        0:MSHRS-1];
@@ -156,6 +164,8 @@ module lw_mshr_entry #(
       assign mshr_open[g] = state[g] != ST_IDLE && state[g] != ST_FILL;
       assign mshr_line[g*LINE_W+:LINE_W] = line[g];
       assign mshr_tlive[g*TARGETS+:TARGETS] = tlive[g];
+      assign mshr_pf[g] = pf[g];
+      assign mshr_thread[g] = thread[g];
     end
     for (g = 0; g < MSHRS * TARGETS; g = g + 1) begin : g_tthr
       assign mshr_tthr[g] = tdata[g][0];
@@ -165,17 +175,24 @@ module lw_mshr_entry #(
   // OCCUPANCY
   reg [CNT_W-1:0] held_t0;
   reg [CNT_W-1:0] held_t1;
+  reg [CNT_W-1:0] dem_t0;
+  reg [CNT_W-1:0] dem_t1;
   integer i;
   integer k;
   always @* begin
     held_t0 = {CNT_W{1'b0}};
     held_t1 = {CNT_W{1'b0}};
+    dem_t0  = {CNT_W{1'b0}};
+    dem_t1  = {CNT_W{1'b0}};
     for (i = 0; i < MSHRS; i = i + 1) begin
       if (state[i] != ST_IDLE && !thread[i]) held_t0 = held_t0 + {{(CNT_W - 1) {1'b0}}, 1'b1};
       if (state[i] != ST_IDLE && thread[i]) held_t1 = held_t1 + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      if (state[i] != ST_IDLE && !pf[i] && !thread[i]) dem_t0 = dem_t0 + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      if (state[i] != ST_IDLE && !pf[i] && thread[i]) dem_t1 = dem_t1 + {{(CNT_W - 1) {1'b0}}, 1'b1};
     end
   end
   assign held = {held_t1, held_t0};
+  assign dem  = {dem_t1, dem_t0};
 
   // RESERVATIONS
   always @* begin
@@ -259,7 +276,7 @@ module lw_mshr_entry #(
     vic_sel_thread = thread[vic_want_sel];
     vic_sel_set = line[vic_want_sel][SET_W-1:0];
 
-    // new allocations, pipe 0, pipe 1, then a store miss
+    // new allocations, pipe 0, pipe 1, then a store miss or a prefetch
     for (i = 0; i < 2; i = i + 1) begin
       if (!vic_any && al_valid[i]) begin
         vic_any = 1'b1;
@@ -273,6 +290,12 @@ module lw_mshr_entry #(
       vic_sel = sm_al_idx;
       vic_sel_thread = sm_req_thread;
       vic_sel_set = sm_req_line[SET_W-1:0];
+    end
+    if (!vic_any && pf_al_valid) begin
+      vic_any = 1'b1;
+      vic_sel = pf_al_idx;
+      vic_sel_thread = pf_req_thread;
+      vic_sel_set = pf_req_line[SET_W-1:0];
     end
 
     // held back now, then the registered one again
@@ -388,6 +411,7 @@ module lw_mshr_entry #(
     if (!rst_n) begin
       for (i = 0; i < MSHRS; i = i + 1) begin
         state[i] <= ST_IDLE;
+        pf[i] <= 1'b0;
         way_ok[i] <= 1'b0;
         st_valid[i] <= 1'b0;
         tlive[i] <= {TARGETS{1'b0}};
@@ -410,6 +434,7 @@ module lw_mshr_entry #(
           line[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= al_pa[i*PA_W+6+:LINE_W];
           first_off[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= al_pa[i*PA_W+:6];
           thread[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= al_thread[i];
+          pf[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= 1'b0;
           op[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= LW_ACQ_GETS;
           way_ok[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= 1'b0;
           st_valid[al_idx[i*MSHR_IDX_W+:MSHR_IDX_W]] <= 1'b0;
@@ -421,12 +446,24 @@ module lw_mshr_entry #(
         line[sm_al_idx] <= sm_req_line;
         first_off[sm_al_idx] <= 6'd0;
         thread[sm_al_idx] <= sm_req_thread;
+        pf[sm_al_idx] <= 1'b0;
         op[sm_al_idx] <= sm_req_upgrade ? LW_ACQ_UPGRADE : LW_ACQ_GETM;
         way[sm_al_idx] <= sm_req_way;
         way_ok[sm_al_idx] <= sm_req_upgrade;
         st_valid[sm_al_idx] <= 1'b1;
         st_idx[sm_al_idx] <= sm_req_idx;
         tlive[sm_al_idx] <= {TARGETS{1'b0}};
+      end
+      if (pf_al_valid) begin
+        state[pf_al_idx] <= ST_VIC;
+        line[pf_al_idx] <= pf_req_line;
+        first_off[pf_al_idx] <= 6'd0;
+        thread[pf_al_idx] <= pf_req_thread;
+        pf[pf_al_idx] <= 1'b1;
+        op[pf_al_idx] <= LW_ACQ_GETS;
+        way_ok[pf_al_idx] <= 1'b0;
+        st_valid[pf_al_idx] <= 1'b0;
+        tlive[pf_al_idx] <= {TARGETS{1'b0}};
       end
 
       // flush

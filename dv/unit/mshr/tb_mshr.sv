@@ -66,6 +66,14 @@ module tb_mshr;
   logic [         CSB_IDX_W-1:0] sm_done_idx;
   logic [            LINE_W-1:0] line_chk_line;
   logic                          line_chk_busy;
+  logic                          pf_req_valid;
+  logic                          pf_req_thread;
+  logic [            LINE_W-1:0] pf_req_line;
+  logic                          pf_req_grant;
+  logic [                   1:0] pf_sent;
+  logic [                   1:0] trn_valid_s3;
+  logic [                   1:0] trn_useful_s3;
+  logic                          inst_pf;
   logic                          vic_req_valid;
   logic [        MSHR_IDX_W-1:0] vic_req_mshr;
   logic                          vic_req_thread;
@@ -168,6 +176,13 @@ module tb_mshr;
       .sm_done_idx      (sm_done_idx),
       .line_chk_line    (line_chk_line),
       .line_chk_busy    (line_chk_busy),
+      .pf_req_valid     (pf_req_valid),
+      .pf_req_thread    (pf_req_thread),
+      .pf_req_line      (pf_req_line),
+      .pf_req_grant     (pf_req_grant),
+      .pf_sent          (pf_sent),
+      .trn_valid_s3     (trn_valid_s3),
+      .trn_useful_s3    (trn_useful_s3),
       .vic_req_valid    (vic_req_valid),
       .vic_req_mshr     (vic_req_mshr),
       .vic_req_thread   (vic_req_thread),
@@ -202,6 +217,7 @@ module tb_mshr;
       .inst_way         (inst_way),
       .inst_tag         (inst_tag),
       .inst_state       (inst_state),
+      .inst_pf          (inst_pf),
       .touch_valid      (touch_valid),
       .touch_set        (touch_set),
       .touch_way        (touch_way),
@@ -289,6 +305,8 @@ module tb_mshr;
     int         way;
     int         src;
     logic [1:0] gstate;
+    bit         pf;             // prefetch MSHR, no target of its own
+    bit         used;           // a demand load took the line from it
   } hold_t;
 
   typedef struct {
@@ -305,6 +323,7 @@ module tb_mshr;
   tgt_t               tgts        [    2]   [LQ_PER_THR];
   bit                 lq_busy     [    2]   [LQ_PER_THR];
   int                 held        [    2];
+  int                 dem         [    2];
   int                 refused_age [    2];
   logic   [ROB_W-1:0] rob_next    [    2];
 
@@ -383,6 +402,8 @@ module tb_mshr;
   longint fresh_line = 64'h100;
   longint sm_fresh_line = 64'h4000_0000;
   longint hot_lines                                             [ $];
+  int     pf_pct = 0;
+  bit     bg_block = 1'b0;
 
   // DIRECTED REQUESTS
   typedef struct {
@@ -401,11 +422,21 @@ module tb_mshr;
     bit     thr;
   } dsm_t;
   dsm_t dsm_q[$];
+  typedef struct {
+    bit     thr;
+    longint line;
+    bit     with_sm;    // wait for a cycle with a store miss
+    bit     with_load;  // wait for a cycle with a pipe 0 load
+  } dpf_t;
+  dpf_t dpf_q[$];
 
   // COVERAGE OF THE NAMED CASES
   int cov_same_cycle, cov_last_beat, cov_inst_cycle, cov_hit_fill, cov_not_arrived, cov_window;
   int cov_flush, cov_floor_only, cov_cap, cov_fair, cov_slot_full, cov_upgrade, cov_probed;
   int cov_getm, cov_wbb_wait, cov_first_beat;
+  int cov_cap_closed, cov_pf_useful, cov_pf_marked, cov_pf_unmarked, cov_pf_sent, cov_pf_gack;
+  int cov_pf_install_use, cov_pf_grant, cov_pf_held_pipe, cov_pf_held_fb, cov_pf_held_mshr;
+  int cov_pf_refused[32];
 
   // POLICY REFERENCE
   function automatic int floor_now();
@@ -415,20 +446,42 @@ module tb_mshr;
     return f;
   endfunction
 
+  // The floor and the reserves count demand MSHRs, the cap and the fair-share limit count all.
+  function automatic int reserve(bit t);
+    return (floor_now() > dem[t]) ? floor_now() - dem[t] : 0;
+  endfunction
+
   function automatic bit policy_ok(bit t, output bit by_floor_only, output bit fair_blocked);
-    int mine, other, free, fl, cap, need;
+    int mine, free, fl, cap;
     bit shared;
     mine = held[t];
-    other = held[!t];
-    free = MSHRS - mine - other;
+    free = MSHRS - held[0] - held[1];
     fl = floor_now();
     cap = MSHRS - fl;
-    need = (fl > other) ? fl - other : 0;
-    shared = mine < cap && free > need;
+    shared = mine < cap && free > reserve(!t);
     fair_blocked = shared && refused_age[!t] > 0 && mine >= MSHRS / 2;
     shared = shared && !fair_blocked;
-    by_floor_only = (mine < fl) && !shared;
-    return free > 0 && (mine < fl || shared);
+    by_floor_only = (dem[t] < fl) && !shared;
+    return free > 0 && (dem[t] < fl || shared);
+  endfunction
+
+  // Only a demand miss refused below its cap opens the thread's window.
+  function automatic bit opens_window(bit t);
+    return held[t] < MSHRS - floor_now();
+  endfunction
+
+  // Prefetch rule, a bit per failed condition
+  localparam int PF_SM = 1, PF_HELD = 2, PF_RESERVE = 4, PF_CAP = 8, PF_WINDOW = 16;
+  function automatic int pf_refusal(bit t, longint line);
+    int why, free;
+    why  = 0;
+    free = MSHRS - held[0] - held[1];
+    if (sm_req_valid) why |= PF_SM;
+    if (holder.exists(line)) why |= PF_HELD;
+    if (free - 1 < reserve(0) + reserve(1)) why |= PF_RESERVE;
+    if (held[t] + 1 > MSHRS - floor_now()) why |= PF_CAP;
+    if (refused_age[!t] > 0) why |= PF_WINDOW;
+    return why;
   endfunction
 
   // REQUEST EVALUATION
@@ -439,8 +492,12 @@ module tb_mshr;
   bit           exp_thr        [2];
   int           exp_lq         [2];
   bit           refused_now    [2];
+  bit     [1:0] exp_trn_valid;
+  bit     [1:0] exp_trn_useful;
   longint       last_beat_line;
   longint       inst_line_now;
+  longint       pf_use_line_now;
+  longint       alloc_line_now [2];
 
   function automatic bit beats_cover(bit [1:0] present, longint pa, int size);
     int lo, hi;
@@ -467,6 +524,7 @@ module tb_mshr;
         kind = MK_DATA;
         if (holder[line].inst_cyc >= 0) cov_window++;
         else cov_hit_fill++;
+        first_use(p, line);
       end else if (!req_alloc_s3[p]) kind = MK_NODATA;
       else if (holder[line].nodata) kind = MK_REFUSED;
       else if (holder[line].live[t] >= TARGETS - 1 || holder[line].live[0] + holder[line].live[1] >= TARGETS) begin
@@ -474,6 +532,7 @@ module tb_mshr;
         cov_slot_full++;
       end else begin
         kind = MK_TARGET;
+        first_use(p, line);
         if (p == 1 && req_valid_s3[0] && req_pa_s3[6+:LINE_W] == req_pa_s3[PA_W+6+:LINE_W])
           cov_same_cycle++;
         if (line == last_beat_line) cov_last_beat++;
@@ -501,12 +560,18 @@ module tb_mshr;
           op: ACQ_GETS,
           way: -1,
           src: -1,
-          gstate: 2'd0
+          gstate: 2'd0,
+          pf: 0,
+          used: 0
       };
       held[t]++;
+      dem[t]++;
+      exp_trn_valid[p] = 1'b1;
+      alloc_line_now[p] = line;
     end else begin
       kind = MK_REFUSED;
-      refused_now[t] = 1'b1;
+      if (opens_window(t)) refused_now[t] = 1'b1;
+      else cov_cap_closed++;
       if (fair) cov_fair++;
       else cov_cap++;
     end
@@ -532,6 +597,18 @@ module tb_mshr;
     end else begin
       lq_busy[t][lq] = 1'b0;
     end
+  endtask
+
+  // A line read or merged from a prefetch MSHR or its fill buffer before the install trains once.
+  // From the install on, the array's prefetched mark stands for the line.
+  task automatic first_use(int p, longint line);
+    if (holder[line].pf && !holder[line].used && holder[line].inst_cyc < 0) begin
+      exp_trn_valid[p]  = 1'b1;
+      exp_trn_useful[p] = 1'b1;
+      pf_use_line_now   = line;
+      cov_pf_useful++;
+    end
+    holder[line].used = 1'b1;
   endtask
 
   task automatic drop_target(bit t, int lq);
@@ -643,6 +720,9 @@ module tb_mshr;
     for (int w = 0; w < WBB_ENTRIES; w++)
       if (wbb_valid[w] && longint'(wbb_line[w*LINE_W+:LINE_W]) == line)
         fail("acquire while the WBB holds the line");
+    if (pf_sent !== {holder[line].pf && holder[line].thr, holder[line].pf && !holder[line].thr})
+      fail($sformatf("pf_sent %b for the acquire of line %h, prefetch %0d", pf_sent, line, holder[line].pf));
+    if (holder[line].pf) cov_pf_sent++;
     settled[s] = 1'b0;
     holder[line].src = s;
     line_out[line] = 1'b1;
@@ -661,6 +741,7 @@ module tb_mshr;
       holder[line].nodata = 1'b1;
       holder[line].gstate = ST_M;
       held[holder[line].thr]--;
+      dem[holder[line].thr]--;
       cov_upgrade++;
     end else begin
       if (count_beats) beats_seen++;
@@ -670,6 +751,7 @@ module tb_mshr;
         cov_first_beat++;
       end else begin
         held[holder[line].thr]--;
+        if (!holder[line].pf) dem[holder[line].thr]--;
         last_beat_line = line;
       end
       holder[line].present[gnt_beat] = 1'b1;
@@ -693,6 +775,12 @@ module tb_mshr;
       if (bank_written[set][way] != 8'hFF) fail("install before every bank was written");
       if (bank_data[set][way] !== line_image(line)) fail("bank data differs from the memory image");
     end
+    if (inst_pf !== (holder[line].pf && !holder[line].used))
+      fail($sformatf("inst_pf %0d for line %h, prefetch %0d used %0d", inst_pf, line, holder[line].pf,
+                     holder[line].used));
+    if (holder[line].pf && holder[line].used) cov_pf_unmarked++;
+    if (holder[line].pf && !holder[line].used) cov_pf_marked++;
+    if (holder[line].pf && line == pf_use_line_now) cov_pf_install_use++;
     holder[line].inst_cyc = cycle;
     inst_line_now = line;
     arr_valid[set][way] = 1'b1;
@@ -720,6 +808,8 @@ module tb_mshr;
     if (holder[line].store && !holder[line].store_done)
       fail("GrantAck before the store target is done");
     if (int'(gack_source) != holder[line].src) fail("GrantAck source differs from the acquire");
+    if (holder[line].pf && holder[line].live[0] + holder[line].live[1] == 0 && !holder[line].used)
+      cov_pf_gack++;
     holder[line].gack_cyc = cycle;
     line_out.delete(line);
   endtask
@@ -836,12 +926,23 @@ module tb_mshr;
         last_beat_line = src_line[int'(gnt_source)];
       if (inst_valid) inst_line_now = longint'({inst_tag, inst_set});
 
+      if (dut.u_alloc.refused_recent !== {refused_age[1] > 0, refused_age[0] > 0})
+        fail($sformatf("fair-share windows %b, reference %0d/%0d", dut.u_alloc.refused_recent,
+                       refused_age[0], refused_age[1]));
+
       // requests of this cycle
       refused_now = '{0, 0};
+      exp_trn_valid = 2'b00;
+      exp_trn_useful = 2'b00;
+      pf_use_line_now = -1;
+      alloc_line_now = '{-1, -1};
       for (int p = 0; p < 2; p++) begin
         exp_valid[p] = req_valid_s3[p];
         if (req_valid_s3[p]) evaluate(p);
       end
+      if (trn_valid_s3 !== exp_trn_valid || trn_useful_s3 !== exp_trn_useful)
+        fail($sformatf("training events %b useful %b, reference %b useful %b", trn_valid_s3,
+                       trn_useful_s3, exp_trn_valid, exp_trn_useful));
 
       // flush
       if (flush_valid) begin
@@ -887,9 +988,12 @@ module tb_mshr;
               op: sm_req_upgrade ? ACQ_UPGRADE : ACQ_GETM,
               way: sm_req_upgrade ? int'(sm_req_way) : -1,
               src: -1,
-              gstate: 2'd0
+              gstate: 2'd0,
+              pf: 0,
+              used: 0
           };
           held[sm_req_thread]++;
+          dem[sm_req_thread]++;
           csb[sm_req_idx].busy = 1'b1;
           csb[sm_req_idx].line = l;
           csb[sm_req_idx].upgrade = sm_req_upgrade;
@@ -909,11 +1013,57 @@ module tb_mshr;
           end
           if (sm_req_upgrade && l2_probed.exists(l)) cov_probed++;
         end else if (!busy && !ok) begin
-          refused_now[sm_req_thread] = 1'b1;
+          if (opens_window(sm_req_thread)) refused_now[sm_req_thread] = 1'b1;
         end else if (!busy && !sm_req_upgrade) begin
           fail("GetM store miss refused with an MSHR available");
         end
       end
+
+      // prefetch request, after the pipes and the store miss
+      if (pf_req_valid) begin
+        automatic longint l = longint'(pf_req_line);
+        automatic bit t = pf_req_thread;
+        automatic int why = pf_refusal(t, l);
+        if (holder.exists(l) && holder[l].gack_cyc >= 0 && holder[l].gack_cyc < cycle)
+          fail("bench drove a prefetch for a line whose fill has just left");
+        if (pf_req_grant !== (why == 0))
+          fail($sformatf("prefetch for line %h thread %0d grant %0d, reference refusal %b", l, t,
+                         pf_req_grant, why[4:0]));
+        if (why == 0) begin
+          holder[l] = '{
+              phase: 1,
+              thr: t,
+              present: 2'b00,
+              nodata: 0,
+              live: '{0, 0},
+              inst_cyc: -1,
+              gack_cyc: -1,
+              store: 0,
+              store_done: 0,
+              filled: 0,
+              keep_in_array: 0,
+              probed: 0,
+              first_pa: l << 6,
+              op: ACQ_GETS,
+              way: -1,
+              src: -1,
+              gstate: 2'd0,
+              pf: 1,
+              used: 0
+          };
+          held[t]++;
+          cov_pf_grant++;
+          if (pf_pct > 0) hot_lines.push_back(l);
+        end else begin
+          cov_pf_refused[why]++;
+          if ((why & PF_HELD) != 0) begin
+            if (l == alloc_line_now[0] || l == alloc_line_now[1]) cov_pf_held_pipe++;
+            else if (holder[l].phase == 2) cov_pf_held_fb++;
+            else cov_pf_held_mshr++;
+          end
+        end
+      end else if (pf_req_grant !== 1'b0) fail("prefetch grant with no request");
+      if (!(acq_valid && acq_ready) && pf_sent !== 2'b00) fail("pf_sent with no acquire taken");
 
       // fair-share window
       for (int t = 0; t < 2; t++) begin
@@ -1020,6 +1170,8 @@ module tb_mshr;
 
   task automatic drive_next();
     bit sent;
+    bit dsm_sent;
+    dsm_sent = 1'b0;
     p0_sent = 1'b0;
     req_valid_s3 <= 2'b00;
     flush_valid <= 1'b0;
@@ -1163,6 +1315,7 @@ module tb_mshr;
           end
           if (ok) begin
             if (dsm_q.size() > 0) void'(dsm_q.pop_front());
+            dsm_sent = 1'b1;
             sm_req_valid <= 1'b1;
             sm_req_thread <= d.thr;
             sm_req_idx <= idx[CSB_IDX_W-1:0];
@@ -1191,6 +1344,25 @@ module tb_mshr;
       end
     end
 
+    // prefetch requests, one cycle each
+    pf_req_valid <= 1'b0;
+    if (dpf_q.size() > 0) begin
+      automatic bit sm_next = dsm_sent || (sm_req_valid && !sm_req_ready);
+      if ((!dpf_q[0].with_sm || sm_next) && (!dpf_q[0].with_load || p0_sent)) begin
+        pf_req_valid <= 1'b1;
+        pf_req_thread <= dpf_q[0].thr;
+        pf_req_line <= dpf_q[0].line[LINE_W-1:0];
+        void'(dpf_q.pop_front());
+      end
+    end else if (pf_pct > 0 && $urandom_range(99) < pf_pct) begin
+      automatic longint l = pick_line(1'b0);
+      if (!holder.exists(l) && missable(l, cycle + 1)) begin
+        pf_req_valid <= 1'b1;
+        pf_req_thread <= 1'($urandom_range(1));
+        pf_req_line <= l[LINE_W-1:0];
+      end
+    end
+
     // WBB stand-in
     for (int e = 0; e < WBB_ENTRIES; e++) begin
       wbb_valid[e] <= wbb_until[e] > cycle + 1;
@@ -1201,7 +1373,8 @@ module tb_mshr;
     acq_ready <= $urandom_range(99) < acq_rdy_pct;
     vic_allow <= $urandom_range(99) < vic_pct;
     vic_rot <= vic_rand ? 3'($urandom_range(7)) : 3'd0;
-    bg_rand <= ($urandom_range(99) < bg_pct) ? 8'hFF : 8'($urandom);
+    if (bg_block) bg_rand <= 8'h00;
+    else bg_rand <= ($urandom_range(99) < bg_pct) ? 8'hFF : 8'($urandom);
     gack_ready <= $urandom_range(99) < gack_pct;
 
   endtask
@@ -1216,8 +1389,9 @@ module tb_mshr;
     load_pct = 0;
     sm_pct = 0;
     flush_pct = 0;
+    pf_pct = 0;
     wait_cycles(3);
-    while (holder.size() > 0 || req_valid_s3 != 2'b00 || exp_valid != 2'b00 || dq[0].size() > 0 || dq[1].size() > 0 || dsm_q.size() > 0 || sm_req_valid) begin
+    while (holder.size() > 0 || req_valid_s3 != 2'b00 || exp_valid != 2'b00 || dq[0].size() > 0 || dq[1].size() > 0 || dsm_q.size() > 0 || sm_req_valid || dpf_q.size() > 0 || pf_req_valid) begin
       @(posedge clk);
       n++;
       if (n > DRAIN_LIMIT) begin
@@ -1236,6 +1410,18 @@ module tb_mshr;
     end
     wait_cycles(8);
     $display("tb_mshr: %s done at cycle %0d", name, cycle);
+  endtask
+
+  task automatic push_pf(bit t, longint line, bit with_sm = 1'b0, bit with_load = 1'b0);
+    dpf_q.push_back('{thr: t, line: line, with_sm: with_sm, with_load: with_load});
+  endtask
+
+  task automatic wait_pf_sent();
+    automatic int n = 0;
+    while (dpf_q.size() > 0 || pf_req_valid) begin
+      wait_cycles(1);
+      if (++n > 200) fail("directed prefetch never driven");
+    end
   endtask
 
   task automatic push_load(int p, bit t, longint pa, int size, bit sign);
@@ -1259,6 +1445,8 @@ module tb_mshr;
     sm_pct = 0;
     wbb_pct = 0;
     vic_rand = 1'b0;
+    pf_pct = 0;
+    bg_block = 1'b0;
   endtask
 
   initial begin
@@ -1278,6 +1466,9 @@ module tb_mshr;
     req_size_s3 = '0;
     req_signed_s3 = '0;
     sm_req_valid = 1'b0;
+    pf_req_valid = 1'b0;
+    pf_req_thread = 1'b0;
+    pf_req_line = '0;
     sm_req_thread = 1'b0;
     sm_req_idx = '0;
     sm_req_line = '0;
@@ -1309,6 +1500,7 @@ module tb_mshr;
     exp_valid = 2'b00;
     touch_exp = 2'b00;
     held = '{0, 0};
+    dem = '{0, 0};
     refused_age = '{0, 0};
     rob_next = '{8'd0, 8'd0};
     inject_line = -1;
@@ -1421,6 +1613,130 @@ module tb_mshr;
       fail($sformatf("store-miss cases not reached (%0d %0d %0d)", cov_getm, cov_upgrade, cov_probed
            ));
 
+    // prefetch MSHRs: a targetless fill, a demand merge, first uses around the install
+    reset_knobs();
+    base_cov = cov_pf_grant;
+    l = 64'h8000_0000 >> 6;
+    push_pf(1'b0, l);
+    drain("lone prefetch");
+    if (cov_pf_grant == base_cov || cov_pf_sent == 0 || cov_pf_marked == 0 || cov_pf_gack == 0)
+      fail($sformatf("lone prefetch not granted, sent, marked and acknowledged (%0d %0d %0d %0d)",
+                     cov_pf_grant - base_cov, cov_pf_sent, cov_pf_marked, cov_pf_gack));
+
+    l2_lat = 30;
+    base_cov = cov_pf_useful;
+    l = 64'h8100_0000 >> 6;
+    push_pf(1'b1, l);
+    wait_pf_sent();
+    wait_cycles(3);
+    push_load(0, 1'b1, (l << 6) | 64'd8, 3, 1'b0);
+    push_load(1, 1'b0, (l << 6) | 64'd48, 2, 1'b1);
+    wait_cycles(4);
+    push_load(1, 1'b1, (l << 6) | 64'd16, 3, 1'b0);
+    drain("demand merge into a prefetch");
+    if (cov_pf_useful - base_cov != 1 || cov_pf_unmarked == 0)
+      fail($sformatf("merge into a prefetch gave %0d useful events", cov_pf_useful - base_cov));
+
+    // The banks are held until both beats are in, then a load is sent at growing delays, so one
+    // of them reaches S3 in the install cycle.
+    l2_lat = 12;
+    for (int d = 0; d < 4; d++) begin
+      l = (64'h8200_0000 >> 6) + d * 5;
+      bg_block = 1'b1;
+      push_pf(1'(d % 2), l);
+      wait_pf_sent();
+      while (!(holder.exists(l) && holder[l].present == 2'b11)) wait_cycles(1);
+      wait_cycles(2);
+      bg_block = 1'b0;
+      wait_cycles(d);
+      push_load(d % 2, 1'(d % 2), (l << 6) | 64'd24, 3, 1'b0);
+      drain($sformatf("prefetch use at install delay %0d", d));
+    end
+    if (cov_pf_install_use == 0) fail("first use of a prefetch in its install cycle not reached");
+
+    // loads on both pipes in the cycle of a prefetch's final beat
+    for (int r = 0; r < 4; r++) begin
+      inject_line = -2;
+      l = (64'h8300_0000 >> 6) + r * 3;
+      push_pf(1'(r % 2), l);
+      wait_cycles(40);
+    end
+    drain("last-beat merge into a prefetch");
+    inject_line = -1;
+
+    // prefetch refusals: a line in an MSHR, in a fill buffer, allocated by a pipe, a store miss
+    reset_knobs();
+    l2_lat = 20;
+    l = 64'h8400_0000 >> 6;
+    push_load(0, 1'b0, l << 6, 3, 1'b0);
+    wait_cycles(4);
+    push_pf(1'b1, l);
+    l2_beat_gap = 8;
+    l = 64'h8500_0000 >> 6;
+    push_load(1, 1'b1, l << 6, 3, 1'b0);
+    while (!(holder.exists(l) && holder[l].phase == 2)) wait_cycles(1);
+    push_pf(1'b0, l);
+    wait_pf_sent();
+    l2_beat_gap = 0;
+    l = 64'h8600_0000 >> 6;
+    push_load(0, 1'b0, (l << 6) | 64'd8, 3, 1'b0);
+    push_pf(1'b0, l, 1'b0, 1'b1);
+    wait_pf_sent();
+    dsm_q.push_back('{line: 64'h8700_0000 >> 6, upgrade: 0, probe: 0, thr: 1});
+    push_pf(1'b0, 64'h8800_0000 >> 6, 1'b1, 1'b0);
+    drain("prefetch on a held line");
+    if (cov_pf_held_mshr == 0 || cov_pf_held_fb == 0 || cov_pf_held_pipe == 0 || cov_pf_refused[PF_SM] == 0)
+      fail($sformatf("held-line prefetch refusals not reached (%0d %0d %0d %0d)", cov_pf_held_mshr,
+                     cov_pf_held_fb, cov_pf_held_pipe, cov_pf_refused[PF_SM]));
+
+    // Thread 1 fills its cap with the L2 stalled, so its refusals leave its window closed. Both
+    // threads' prefetches are then refused at the reserves, thread 1's also at its cap.
+    reset_knobs();
+    l2_hold = 1'b1;
+    thread_mode = 1;
+    hot_pct = 0;
+    alloc_pct = 100;
+    load_pct = 100;
+    base_cov = cov_cap_closed;
+    while (held[1] < MSHRS - floor_now() || cov_cap_closed == base_cov) wait_cycles(1);
+    load_pct = 0;
+    wait_cycles(2);
+    if (refused_age[1] != 0) fail("a refusal at the cap opened the window");
+    push_pf(1'b0, 64'h8900_0000 >> 6);
+    push_pf(1'b1, 64'h8a00_0000 >> 6);
+    wait_pf_sent();
+    wait_cycles(2);
+    if (refused_age[0] != 0) fail("a refused prefetch opened the window");
+    l2_hold = 1'b0;
+    drain("prefetch at the cap");
+    if (cov_pf_refused[PF_RESERVE] == 0 || cov_pf_refused[PF_RESERVE|PF_CAP] == 0)
+      fail("prefetch refusals at the reserve and the cap not reached");
+
+    // A prefetch of thread 0 is granted, then thread 1 is refused below its cap and opens its
+    // window. Once the MSHRs drain, thread 0's prefetch meets the window alone, and after it
+    // closes, a grant.
+    reset_knobs();
+    l2_lat = 2;
+    l2_hold = 1'b1;
+    push_pf(1'b0, 64'h8b00_0000 >> 6);
+    wait_pf_sent();
+    thread_mode = 1;
+    hot_pct = 0;
+    alloc_pct = 100;
+    load_pct = 100;
+    while (refused_age[1] == 0) wait_cycles(1);
+    load_pct = 0;
+    l2_hold = 1'b0;
+    while (refused_age[1] > 0 && (MSHRS - held[0] - held[1] - 1 < reserve(0) + reserve(1)))
+      wait_cycles(1);
+    if (refused_age[1] < 4) fail("window closed before the MSHRs drained");
+    push_pf(1'b0, 64'h8c00_0000 >> 6);
+    wait_pf_sent();
+    while (refused_age[1] > 0) wait_cycles(1);
+    push_pf(1'b0, 64'h8d00_0000 >> 6);
+    drain("prefetch against the fair-share window");
+    if (cov_pf_refused[PF_WINDOW] == 0) fail("prefetch refusal by the window alone not reached");
+
     // floor, cap and fair share with the L2 stalled
     reset_knobs();
     l2_hold = 1'b1;
@@ -1475,6 +1791,28 @@ module tb_mshr;
     end
     if (gnt_stall_cycles == 0) fail("grant back-pressure not reached");
 
+    // random traffic with prefetch requests
+    for (int run = 0; run < 3; run++) begin
+      reset_knobs();
+      l2_lat = 8 + run * 8;
+      l2_gap_pct = 20;
+      acq_rdy_pct = 70;
+      vic_pct = 70;
+      settle_max = 6;
+      bg_pct = 60;
+      gack_pct = 70;
+      load_pct = 60;
+      flush_pct = 8;
+      sm_pct = 20;
+      wbb_pct = 30;
+      vic_rand = 1'b1;
+      hot_pct = 70;
+      alloc_pct = 90;
+      pf_pct = 30;
+      wait_cycles(4000);
+      drain($sformatf("random run %0d with prefetches", run));
+    end
+
     // refill bandwidth, one thread at its cap against a 24-cycle L2
     if (MSHRS == 16) begin
       reset_knobs();
@@ -1526,6 +1864,15 @@ module tb_mshr;
         "tb_mshr: cases flush %0d floor %0d cap %0d fair %0d slot-full %0d GetM %0d Upgrade %0d probed %0d",
         cov_flush, cov_floor_only, cov_cap, cov_fair, cov_slot_full, cov_getm, cov_upgrade,
         cov_probed);
+    $display(
+        "tb_mshr: prefetch grant %0d sent %0d useful %0d marked %0d unmarked %0d install-use %0d acked %0d",
+        cov_pf_grant, cov_pf_sent, cov_pf_useful, cov_pf_marked, cov_pf_unmarked, cov_pf_install_use,
+        cov_pf_gack);
+    $display(
+        "tb_mshr: prefetch refused mshr %0d fb %0d pipe %0d sm %0d reserve %0d reserve+cap %0d window %0d, cap refusals with the window closed %0d",
+        cov_pf_held_mshr, cov_pf_held_fb, cov_pf_held_pipe, cov_pf_refused[PF_SM],
+        cov_pf_refused[PF_RESERVE], cov_pf_refused[PF_RESERVE|PF_CAP], cov_pf_refused[PF_WINDOW],
+        cov_cap_closed);
     $display("PASS %s", NAME);
     $finish;
   end
