@@ -15,8 +15,14 @@ module lw_array_checker #(
     input logic [        2:0] stw_valid,
     input logic [3*SET_W-1:0] stw_set,
     input logic [        8:0] stw_way,
-    input logic [        2:0] mnt_req,
-    input logic [        2:0] mnt_gnt,
+    input logic [        3:0] mnt_req,
+    input logic [        3:0] mnt_gnt,
+    input logic               inst_pf,
+    input logic [        5:0] stw_state,
+    input logic [        1:0] pfm_use_valid,
+    input logic [2*SET_W-1:0] pfm_use_set,
+    input logic [        5:0] pfm_use_way,
+    input logic [        1:0] pfm_use_first,
     input logic [  BG_CLIENTS-1:0] bg_req,
     input logic [8*BG_CLIENTS-1:0] bg_mask,
     input logic [8*BG_CLIENTS-1:0] bg_gnt
@@ -72,10 +78,48 @@ module lw_array_checker #(
   a_mnt_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       mnt_gnt
-  ) && ((mnt_gnt & ~mnt_req) == 3'b000));
+  ) && ((mnt_gnt & ~mnt_req) == 4'b0000));
 
   a_mnt_probe_first :
   assert property (@(posedge clk) disable iff (!rst_n) mnt_req[0] |-> mnt_gnt[0]);
+
+  a_mnt_prefetch_last :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_gnt[3] |-> mnt_req == 4'b1000)
+  else $error("prefetch lookup granted beside another maintenance request");
+
+  // PREFETCHED MARK
+  // The checker keeps its own copy of the marks from the write ports. A first use must
+  // name a way whose copy is set, and pipe 1 never repeats pipe 0's first use.
+  logic pfm_copy_q[64][8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 64; i++) for (int j = 0; j < 8; j++) pfm_copy_q[i][j] <= 1'b0;
+    end else begin
+      if (inv_valid) pfm_copy_q[inv_set][inv_way] <= 1'b0;
+      for (int p = 0; p < 2; p++)
+        if (pfm_use_valid[p]) pfm_copy_q[pfm_use_set[p*SET_W+:SET_W]][pfm_use_way[3*p+:3]] <= 1'b0;
+      if (inst_valid) pfm_copy_q[inst_set][inst_way] <= inst_pf;
+      for (int c = 0; c < 3; c++)
+        if (stw_valid[c] && stw_state[2*c+:2] == 2'b00)
+          pfm_copy_q[stw_set[c*SET_W+:SET_W]][stw_way[3*c+:3]] <= 1'b0;
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_pfm
+    a_pfm_first_marked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pfm_use_first[p] |-> pfm_use_valid[p] && pfm_copy_q[pfm_use_set[p*SET_W+:SET_W]][pfm_use_way[3*p+:3]])
+    else $error("pipe %0d first use of a way whose mark is clear", p);
+  end
+
+  a_pfm_first_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pfm_use_first == 2'b11 && pfm_use_set[0+:SET_W] == pfm_use_set[SET_W+:SET_W] &&
+        pfm_use_way[2:0] == pfm_use_way[5:3]))
+  else $error("both pipes took the first use of one way");
+
+  pfm_first_use : cover property (@(posedge clk) disable iff (!rst_n) |pfm_use_first);
 
   // BACKGROUND WAIT BOUND
   logic [5:0] bg_wait_q[8*BG_CLIENTS];
@@ -168,6 +212,12 @@ bind lw_array lw_array_checker #(
     .stw_way   (stw_way),
     .mnt_req   (mnt_req),
     .mnt_gnt   (mnt_gnt),
+    .inst_pf   (inst_pf),
+    .stw_state (stw_state),
+    .pfm_use_valid(pfm_use_valid),
+    .pfm_use_set  (pfm_use_set),
+    .pfm_use_way  (pfm_use_way),
+    .pfm_use_first(pfm_use_first),
     .bg_req    (bg_req),
     .bg_mask   (bg_mask),
     .bg_gnt    (bg_gnt)

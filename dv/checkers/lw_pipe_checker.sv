@@ -1,6 +1,7 @@
 module lw_pipe_checker #(
     parameter LQ_IDX_W = 5,
-    parameter ROB_W    = 8
+    parameter ROB_W    = 8,
+    parameter SET_W    = 6
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -12,6 +13,11 @@ module lw_pipe_checker #(
     input logic       rsp_valid,
     input logic [1:0] rsp_kind,
     input logic       hit_valid_s3,
+    input logic [SET_W-1:0] hit_set_s3,
+    input logic [      2:0] hit_way_s3,
+    input logic             pfm_use_valid,
+    input logic [SET_W-1:0] pfm_use_set,
+    input logic [      2:0] pfm_use_way,
     input logic       miss_valid_s3,
     input logic       mshr_valid_s4,
     input logic       err_core_if,
@@ -76,6 +82,20 @@ module lw_pipe_checker #(
   )) |-> (rsp_valid && rsp_kind == LW_RSP_DATA))
   else $error("hit not answered with data at issue plus 4");
 
+  // PREFETCHED MARK USE
+  a_use_is_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pfm_use_valid |-> hit_valid_s3 && !miss_valid_s3 && pfm_use_set == hit_set_s3 && pfm_use_way == hit_way_s3)
+  else $error("mark use by a load that did not read the array");
+
+  a_use_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      pfm_use_valid, 2
+  ) && !$past(
+      flush_valid, 1
+  )) |-> (rsp_valid && rsp_kind == LW_RSP_DATA))
+  else $error("mark use not answered with data");
+
   a_mshr_answers :
   assert property (@(posedge clk) disable iff (!rst_n) miss_valid_s3 |=> mshr_valid_s4);
 
@@ -122,7 +142,8 @@ endmodule
 
 bind lw_load_pipe lw_pipe_checker #(
     .LQ_IDX_W(LQ_IDX_W),
-    .ROB_W   (ROB_W)
+    .ROB_W   (ROB_W),
+    .SET_W   (SET_W)
 ) u_pipe_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -134,6 +155,11 @@ bind lw_load_pipe lw_pipe_checker #(
     .rsp_valid     (rsp_valid),
     .rsp_kind      (rsp_kind),
     .hit_valid_s3  (hit_valid_s3),
+    .hit_set_s3    (hit_set_s3),
+    .hit_way_s3    (hit_way_s3),
+    .pfm_use_valid (pfm_use_valid),
+    .pfm_use_set   (pfm_use_set),
+    .pfm_use_way   (pfm_use_way),
     .miss_valid_s3 (miss_valid_s3),
     .mshr_valid_s4 (mshr_valid_s4),
     .err_core_if   (err_core_if),

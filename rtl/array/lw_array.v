@@ -24,14 +24,14 @@ module lw_array #(
     output wire [     1023:0] bank_data_s3,
 
     // MAINTENANCE LOOKUP
-    input  wire [        2:0] mnt_req,
-    input  wire [3*SET_W-1:0] mnt_set,
-    input  wire [3*TAG_W-1:0] mnt_tag,
-    output wire [        2:0] mnt_gnt,
-    output wire [        2:0] mnt_rsp_valid,
-    output wire [        2:0] mnt_rsp_hit,
-    output wire [        8:0] mnt_rsp_way,
-    output wire [        5:0] mnt_rsp_state,
+    input  wire [        3:0] mnt_req,
+    input  wire [4*SET_W-1:0] mnt_set,
+    input  wire [4*TAG_W-1:0] mnt_tag,
+    output wire [        3:0] mnt_gnt,
+    output wire [        3:0] mnt_rsp_valid,
+    output wire [        3:0] mnt_rsp_hit,
+    output wire [       11:0] mnt_rsp_way,
+    output wire [        7:0] mnt_rsp_state,
 
     // VICTIM READ
     input  wire [  SET_W-1:0] vic_set,
@@ -51,6 +51,13 @@ module lw_array #(
     input wire [3*SET_W-1:0] stw_set,
     input wire [        8:0] stw_way,
     input wire [        5:0] stw_state,
+    input wire               inst_pf,
+
+    // PREFETCHED MARK
+    input  wire [        1:0] pfm_use_valid,
+    input  wire [2*SET_W-1:0] pfm_use_set,
+    input  wire [        5:0] pfm_use_way,
+    output wire [        1:0] pfm_use_first,
 
     // BACKGROUND BANK TRAFFIC
     input  wire [     BG_CLIENTS-1:0] bg_req,
@@ -119,7 +126,12 @@ module lw_array #(
       .stw_valid    (stw_valid),
       .stw_set      (stw_set),
       .stw_way      (stw_way),
-      .stw_state    (stw_state)
+      .stw_state    (stw_state),
+      .inst_pf      (inst_pf),
+      .pfm_use_valid(pfm_use_valid),
+      .pfm_use_set  (pfm_use_set),
+      .pfm_use_way  (pfm_use_way),
+      .pfm_use_first(pfm_use_first)
   );
 
   assign arb_thread = {bg_thread, bank_thread_s2};

@@ -14,14 +14,14 @@ module lw_array_tags #(
     output reg  [         31:0] state_row_s2,
 
     // MAINTENANCE LOOKUP
-    input  wire [        2:0] mnt_req,
-    input  wire [3*SET_W-1:0] mnt_set,
-    input  wire [3*TAG_W-1:0] mnt_tag,
-    output wire [        2:0] mnt_gnt,
-    output reg  [        2:0] mnt_rsp_valid,
-    output wire [        2:0] mnt_rsp_hit,
-    output wire [        8:0] mnt_rsp_way,
-    output wire [        5:0] mnt_rsp_state,
+    input  wire [        3:0] mnt_req,
+    input  wire [4*SET_W-1:0] mnt_set,
+    input  wire [4*TAG_W-1:0] mnt_tag,
+    output wire [        3:0] mnt_gnt,
+    output reg  [        3:0] mnt_rsp_valid,
+    output wire [        3:0] mnt_rsp_hit,
+    output wire [       11:0] mnt_rsp_way,
+    output wire [        7:0] mnt_rsp_state,
 
     // VICTIM READ
     input  wire [  SET_W-1:0] vic_set,
@@ -40,12 +40,21 @@ module lw_array_tags #(
     input wire [        2:0] stw_valid,
     input wire [3*SET_W-1:0] stw_set,
     input wire [        8:0] stw_way,
-    input wire [        5:0] stw_state
+    input wire [        5:0] stw_state,
+    input wire               inst_pf,
+
+    // PREFETCHED MARK
+    input  wire [        1:0] pfm_use_valid,
+    input  wire [2*SET_W-1:0] pfm_use_set,
+    input  wire [        5:0] pfm_use_way,
+    output wire [        1:0] pfm_use_first
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
   `include "lw_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam MNT_PF = 3;  // prefetch check, after the three write clients
 
   reg     [    TAG_W-1:0] tag_q        [0:SETS*LW_WAYS-1];
   reg     [2*LW_WAYS-1:0] state_q      [        0:SETS-1];
@@ -89,10 +98,14 @@ module lw_array_tags #(
   assign mnt_gnt[LW_MNT_PROBE] = mnt_req[LW_MNT_PROBE];
   assign mnt_gnt[LW_MNT_DRAIN] = mnt_req[LW_MNT_DRAIN] & ~mnt_req[LW_MNT_PROBE];
   assign mnt_gnt[LW_MNT_ATOMIC] = mnt_req[LW_MNT_ATOMIC] & ~mnt_req[LW_MNT_PROBE] & ~mnt_req[LW_MNT_DRAIN];
-  assign lk_set = mnt_req[LW_MNT_PROBE] ? mnt_set[0+:SET_W] :
-                  mnt_req[LW_MNT_DRAIN] ? mnt_set[SET_W+:SET_W] : mnt_set[2*SET_W+:SET_W];
-  assign lk_tag = mnt_req[LW_MNT_PROBE] ? mnt_tag[0+:TAG_W] :
-                  mnt_req[LW_MNT_DRAIN] ? mnt_tag[TAG_W+:TAG_W] : mnt_tag[2*TAG_W+:TAG_W];
+  assign mnt_gnt[MNT_PF] = mnt_req[MNT_PF] & ~mnt_req[LW_MNT_PROBE] & ~mnt_req[LW_MNT_DRAIN] &
+                           ~mnt_req[LW_MNT_ATOMIC];
+  assign lk_set = mnt_req[LW_MNT_PROBE]  ? mnt_set[0+:SET_W] :
+                  mnt_req[LW_MNT_DRAIN]  ? mnt_set[SET_W+:SET_W] :
+                  mnt_req[LW_MNT_ATOMIC] ? mnt_set[2*SET_W+:SET_W] : mnt_set[3*SET_W+:SET_W];
+  assign lk_tag = mnt_req[LW_MNT_PROBE]  ? mnt_tag[0+:TAG_W] :
+                  mnt_req[LW_MNT_DRAIN]  ? mnt_tag[TAG_W+:TAG_W] :
+                  mnt_req[LW_MNT_ATOMIC] ? mnt_tag[2*TAG_W+:TAG_W] : mnt_tag[3*TAG_W+:TAG_W];
 
   // The lookup sees this cycle's writes, so a victim taken now reads as a miss. The
   // install comes late in the cycle, so each way is compared with and without it and
@@ -151,7 +164,7 @@ module lw_array_tags #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mnt_rsp_valid <= 3'b000;
+      mnt_rsp_valid <= 4'b0000;
     end else begin
       mnt_rsp_valid <= mnt_gnt;
     end
@@ -164,9 +177,9 @@ module lw_array_tags #(
     end
   end
 
-  assign mnt_rsp_hit   = {3{lk_hit}};
-  assign mnt_rsp_way   = {3{lk_way}};
-  assign mnt_rsp_state = {3{lk_way_state}};
+  assign mnt_rsp_hit   = {4{lk_hit}};
+  assign mnt_rsp_way   = {4{lk_way}};
+  assign mnt_rsp_state = {4{lk_way_state}};
 
   // STATE WRITES
   always @(posedge clk or negedge rst_n) begin
@@ -184,6 +197,44 @@ module lw_array_tags #(
       for (p = 0; p < LW_MNT_CLIENTS; p = p + 1) begin
         if (stw_valid[p]) begin
           state_q[stw_set[p*SET_W+:SET_W]][2*stw_way[3*p+:3]+:2] <= stw_state[2*p+:2];
+        end
+      end
+    end
+  end
+
+  // PREFETCHED MARK
+  // Pipe 1 gives way to pipe 0 when both use one way, so a line counts once. An install
+  // writes the mark over an invalidation or use of its way in the same cycle, and a state
+  // write to I of the way is applied after the install.
+  reg     [LW_WAYS-1:0] pfm_q  [0:SETS-1];
+  wire                  pfm_same;
+
+  assign pfm_same = pfm_use_valid[0] && pfm_use_set[0+:SET_W] == pfm_use_set[SET_W+:SET_W] &&
+                    pfm_use_way[2:0] == pfm_use_way[5:3];
+  assign pfm_use_first[0] = pfm_use_valid[0] && pfm_q[pfm_use_set[0+:SET_W]][pfm_use_way[2:0]];
+  assign pfm_use_first[1] = pfm_use_valid[1] && !pfm_same &&
+                            pfm_q[pfm_use_set[SET_W+:SET_W]][pfm_use_way[5:3]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < SETS; s = s + 1) begin
+        pfm_q[s] <= {LW_WAYS{1'b0}};
+      end
+    end else begin
+      if (inv_valid) begin
+        pfm_q[inv_set][inv_way] <= 1'b0;
+      end
+      for (p = 0; p < 2; p = p + 1) begin
+        if (pfm_use_valid[p]) begin
+          pfm_q[pfm_use_set[p*SET_W+:SET_W]][pfm_use_way[3*p+:3]] <= 1'b0;
+        end
+      end
+      if (inst_valid) begin
+        pfm_q[inst_set][inst_way] <= inst_pf;
+      end
+      for (p = 0; p < LW_MNT_CLIENTS; p = p + 1) begin
+        if (stw_valid[p] && stw_state[2*p+:2] == LW_ST_I) begin
+          pfm_q[stw_set[p*SET_W+:SET_W]][stw_way[3*p+:3]] <= 1'b0;
         end
       end
     end

@@ -28,6 +28,8 @@ module lw_evict #(
     output wire [           2:0] vic_way,
     output wire                  vic_settled_valid,
     output wire [MSHR_IDX_W-1:0] vic_settled_mshr,
+    output wire                  vic_line_valid,
+    output wire [    LINE_W-1:0] vic_line,
 
     // RESERVATIONS AND PINS
     input wire [      MSHRS-1:0] rsv_valid,
@@ -219,6 +221,8 @@ module lw_evict #(
   assign inv_valid = vic_gnt;
   assign inv_set = vic_req_set;
   assign inv_way = evict_way;
+  assign vic_line_valid = vic_gnt && evict_line_valid;
+  assign vic_line = evict_line;
 
   // NOTIFY AND SETTLE CLEAN
   reg                  evict_ntf_q;

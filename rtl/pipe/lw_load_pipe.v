@@ -100,6 +100,13 @@ module lw_load_pipe #(
     output wire [SET_W-1:0] hit_set_s3,
     output wire [      2:0] hit_way_s3,
 
+    // PREFETCHED MARK USE
+    output wire             pfm_use_valid,
+    output wire [SET_W-1:0] pfm_use_set,
+    output wire [      2:0] pfm_use_way,
+    output wire             pfm_use_thread,
+    output wire [ PA_W-7:0] pfm_use_line,
+
     // ATOMIC LOCK
     input wire             lock_valid,
     input wire [SET_W-1:0] lock_set,
@@ -412,6 +419,13 @@ module lw_load_pipe #(
   assign hit_valid_s3 = valid_s3 & touch_s3;
   assign hit_set_s3 = set_s3;
   assign hit_way_s3 = way_s3;
+
+  // A load whose bytes all come from the CSB read the array but takes none of its data.
+  assign pfm_use_valid = valid_s3 & touch_s3 & ~csb_full_s3 & ~kill_s3;
+  assign pfm_use_set = set_s3;
+  assign pfm_use_way = way_s3;
+  assign pfm_use_thread = thread_s3;
+  assign pfm_use_line = pa_s3[PA_W-1:6];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -24,14 +24,14 @@ module tb_array;
   logic [          1:0] bank_thread_s2;
   logic [          1:0] bank_gnt_s2;
   logic [       1023:0] bank_data_s3;
-  logic [          1:0] mnt_req;
-  logic [  2*SET_W-1:0] mnt_set;
-  logic [  2*TAG_W-1:0] mnt_tag;
-  logic [          1:0] mnt_gnt;
-  logic [          1:0] mnt_rsp_valid;
-  logic [          1:0] mnt_rsp_hit;
-  logic [          5:0] mnt_rsp_way;
-  logic [          3:0] mnt_rsp_state;
+  logic [          3:0] mnt_req;
+  logic [  4*SET_W-1:0] mnt_set;
+  logic [  4*TAG_W-1:0] mnt_tag;
+  logic [          3:0] mnt_gnt;
+  logic [          3:0] mnt_rsp_valid;
+  logic [          3:0] mnt_rsp_hit;
+  logic [         11:0] mnt_rsp_way;
+  logic [          7:0] mnt_rsp_state;
   logic [    SET_W-1:0] vic_set;
   logic [  8*TAG_W-1:0] vic_tag_row;
   logic [         15:0] vic_state_row;
@@ -43,10 +43,15 @@ module tb_array;
   logic [          2:0] inst_way;
   logic [    TAG_W-1:0] inst_tag;
   logic [          1:0] inst_state;
-  logic [          1:0] stw_valid;
-  logic [  2*SET_W-1:0] stw_set;
-  logic [          5:0] stw_way;
-  logic [          3:0] stw_state;
+  logic [          2:0] stw_valid;
+  logic [  3*SET_W-1:0] stw_set;
+  logic [          8:0] stw_way;
+  logic [          5:0] stw_state;
+  logic                 inst_pf;
+  logic [          1:0] pfm_use_valid;
+  logic [  2*SET_W-1:0] pfm_use_set;
+  logic [          5:0] pfm_use_way;
+  logic [          1:0] pfm_use_first;
   logic [          3:0] bg_req;
   logic [          3:0] bg_write;
   logic [          3:0] bg_thread;
@@ -99,6 +104,11 @@ module tb_array;
       .stw_set       (stw_set),
       .stw_way       (stw_way),
       .stw_state     (stw_state),
+      .inst_pf       (inst_pf),
+      .pfm_use_valid (pfm_use_valid),
+      .pfm_use_set   (pfm_use_set),
+      .pfm_use_way   (pfm_use_way),
+      .pfm_use_first (pfm_use_first),
       .bg_req        (bg_req),
       .bg_write      (bg_write),
       .bg_thread     (bg_thread),
@@ -114,6 +124,7 @@ module tb_array;
   logic [TAG_W-1:0] ref_tag[SETS][8];
   logic [1:0] ref_state[SETS][8];
   logic ref_tag_known[SETS][8];
+  logic ref_pfm[SETS][8];  // prefetched mark
   logic [63:0] ref_data[8][8][SETS];  // bank, way, set
   logic ref_data_known[8][8][SETS];
 
@@ -141,6 +152,7 @@ module tb_array;
 
   int cycle;
   int checks;
+  int pfm_first_seen;
 
   task automatic fail(input string msg);
     $fatal(1, "tb_array cycle %0d: %s", cycle, msg);
@@ -175,6 +187,10 @@ module tb_array;
     stw_set        = '0;
     stw_way        = '0;
     stw_state      = '0;
+    inst_pf        = 1'b0;
+    pfm_use_valid  = '0;
+    pfm_use_set    = '0;
+    pfm_use_way    = '0;
     bg_req         = '0;
     bg_write       = '0;
     bg_thread      = '0;
@@ -225,7 +241,7 @@ module tb_array;
         end
       end
     end
-    if (mnt_rsp_valid !== (exp_mnt_valid ? (2'b01 << exp_mnt_client) : 2'b00))
+    if (mnt_rsp_valid !== (exp_mnt_valid ? (4'b0001 << exp_mnt_client) : 4'b0000))
       fail("mnt_rsp_valid");
     if (exp_mnt_valid) begin
       if (mnt_rsp_hit[exp_mnt_client] !== exp_mnt_hit) fail("maintenance hit");
@@ -265,11 +281,10 @@ module tb_array;
       end
     end
 
-    // maintenance grant and result after this cycle's writes
-    if (mnt_req[0]) client = 0;
-    else if (mnt_req[1]) client = 1;
-    else client = -1;
-    if (mnt_gnt !== (client < 0 ? 2'b00 : (2'b01 << client))) fail("mnt_gnt");
+    // maintenance grant and result after this cycle's writes, lowest index first
+    client = -1;
+    for (int c = 3; c >= 0; c--) if (mnt_req[c]) client = c;
+    if (mnt_gnt !== (client < 0 ? 4'b0000 : (4'b0001 << client))) fail("mnt_gnt");
     exp_mnt_valid = client >= 0;
     if (client >= 0) begin
       exp_mnt_client = client;
@@ -284,7 +299,7 @@ module tb_array;
         lk_state[inst_way] = inst_state;
         lk_tag[inst_way]   = inst_tag;
       end
-      for (int c = 0; c < 2; c++) begin
+      for (int c = 0; c < 3; c++) begin
         if (stw_valid[c] && stw_set[c*SET_W+:SET_W] == s)
           lk_state[stw_way[3*c+:3]] = stw_state[2*c+:2];
       end
@@ -377,15 +392,38 @@ module tb_array;
       end
     end
 
-    // tag and state writes
-    if (inv_valid) ref_state[inv_set][inv_way] = LW_ST_I;
+    // first use of a marked way, pipe 0 first
+    for (int p = 0; p < 2; p++) begin
+      logic exp_first;
+      exp_first = pfm_use_valid[p] && ref_pfm[pfm_use_set[p*SET_W+:SET_W]][pfm_use_way[3*p+:3]];
+      if (p == 1 && pfm_use_valid[0] && pfm_use_set[0+:SET_W] == pfm_use_set[SET_W+:SET_W] &&
+          pfm_use_way[2:0] == pfm_use_way[5:3])
+        exp_first = 1'b0;
+      if (pfm_use_first[p] !== exp_first)
+        fail($sformatf("pipe %0d pfm_use_first %b exp %b", p, pfm_use_first[p], exp_first));
+      if (exp_first) pfm_first_seen++;
+      checks++;
+    end
+
+    // tag, state and mark writes
+    if (inv_valid) begin
+      ref_state[inv_set][inv_way] = LW_ST_I;
+      ref_pfm[inv_set][inv_way]   = 1'b0;
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (pfm_use_valid[p]) ref_pfm[pfm_use_set[p*SET_W+:SET_W]][pfm_use_way[3*p+:3]] = 1'b0;
+    end
     if (inst_valid) begin
       ref_state[inst_set][inst_way]     = inst_state;
       ref_tag[inst_set][inst_way]       = inst_tag;
       ref_tag_known[inst_set][inst_way] = 1'b1;
+      ref_pfm[inst_set][inst_way]       = inst_pf;
     end
-    for (int c = 0; c < 2; c++) begin
-      if (stw_valid[c]) ref_state[stw_set[c*SET_W+:SET_W]][stw_way[3*c+:3]] = stw_state[2*c+:2];
+    for (int c = 0; c < 3; c++) begin
+      if (stw_valid[c]) begin
+        ref_state[stw_set[c*SET_W+:SET_W]][stw_way[3*c+:3]] = stw_state[2*c+:2];
+        if (stw_state[2*c+:2] == LW_ST_I) ref_pfm[stw_set[c*SET_W+:SET_W]][stw_way[3*c+:3]] = 1'b0;
+      end
     end
   endtask
 
@@ -473,6 +511,172 @@ module tb_array;
       fail("lookup did not see the same-cycle state write");
   endtask
 
+  // MAINTENANCE REQUESTER 3 AND PREFETCHED MARK
+  task automatic test_mnt_prefetch();
+    logic [TAG_W-1:0] t;
+    t = make_tag(3'd2);
+    idle_inputs();
+    inst_valid = 1'b1;
+    inst_set   = 6'd9;
+    inst_way   = 3'd2;
+    inst_tag   = t;
+    inst_state = LW_ST_S;
+    step();
+
+    // requester 3 is granted only when it asks alone
+    for (int r = 1; r < 16; r++) begin
+      idle_inputs();
+      mnt_req = 4'(r);
+      mnt_set = {4{6'd9}};
+      mnt_tag = {4{t}};
+      #1;
+      if (mnt_gnt[3] !== (r == 8)) fail($sformatf("requester 3 grant with requests %b", mnt_req));
+      step();
+      if (r == 8 && (mnt_rsp_valid !== 4'b1000 || mnt_rsp_hit[3] !== 1'b1 ||
+                     mnt_rsp_way[9+:3] !== 3'd2 || mnt_rsp_state[6+:2] !== LW_ST_S))
+        fail("requester 3 answer");
+    end
+
+    // requester 3 looking up another line misses
+    idle_inputs();
+    mnt_req = 4'b1000;
+    mnt_set = {6'd9, 18'd0};
+    mnt_tag = {t ^ 32'h100, 96'd0};
+    step();
+    if (mnt_rsp_valid !== 4'b1000 || mnt_rsp_hit[3] !== 1'b0) fail("requester 3 miss answer");
+
+    // install with inst_pf marks the way, the first use clears it, a second use does not count
+    idle_inputs();
+    inst_valid = 1'b1;
+    inst_set   = 6'd9;
+    inst_way   = 3'd4;
+    inst_tag   = make_tag(3'd4);
+    inst_state = LW_ST_E;
+    inst_pf    = 1'b1;
+    step();
+    idle_inputs();
+    pfm_use_valid = 2'b10;
+    pfm_use_set   = {6'd9, 6'd0};
+    pfm_use_way   = {3'd4, 3'd0};
+    #1;
+    if (pfm_use_first !== 2'b10) fail("first use of a line installed with inst_pf");
+    step();
+    #1;
+    if (pfm_use_first !== 2'b00) fail("second first use of one line");
+    step();
+
+    // an install without inst_pf leaves the way unmarked
+    idle_inputs();
+    inst_valid = 1'b1;
+    inst_set   = 6'd9;
+    inst_way   = 3'd5;
+    inst_tag   = make_tag(3'd5);
+    inst_state = LW_ST_S;
+    step();
+    idle_inputs();
+    pfm_use_valid = 2'b01;
+    pfm_use_set   = {6'd0, 6'd9};
+    pfm_use_way   = {3'd0, 3'd5};
+    #1;
+    if (pfm_use_first !== 2'b00) fail("first use of a line installed without inst_pf");
+    step();
+
+    // both pipes use one marked way in one cycle, pipe 0 wins
+    idle_inputs();
+    inst_valid = 1'b1;
+    inst_set   = 6'd9;
+    inst_way   = 3'd6;
+    inst_tag   = make_tag(3'd6);
+    inst_state = LW_ST_S;
+    inst_pf    = 1'b1;
+    step();
+    idle_inputs();
+    pfm_use_valid = 2'b11;
+    pfm_use_set   = {6'd9, 6'd9};
+    pfm_use_way   = {3'd6, 3'd6};
+    #1;
+    if (pfm_use_first !== 2'b01) fail("pipe 0 must win a first use of one way");
+    step();
+    #1;
+    if (pfm_use_first !== 2'b00) fail("second first use after a shared use");
+    step();
+
+    // an invalidation clears the mark
+    idle_inputs();
+    inst_valid = 1'b1;
+    inst_set   = 6'd9;
+    inst_way   = 3'd7;
+    inst_tag   = make_tag(3'd7);
+    inst_state = LW_ST_S;
+    inst_pf    = 1'b1;
+    step();
+    idle_inputs();
+    inv_valid = 1'b1;
+    inv_set   = 6'd9;
+    inv_way   = 3'd7;
+    step();
+    idle_inputs();
+    pfm_use_valid = 2'b01;
+    pfm_use_set   = {6'd0, 6'd9};
+    pfm_use_way   = {3'd0, 3'd7};
+    #1;
+    if (pfm_use_first !== 2'b00) fail("mark survived an invalidation");
+    step();
+
+    // a state write to I clears the mark, one to S keeps it
+    idle_inputs();
+    inst_valid = 1'b1;
+    inst_set   = 6'd9;
+    inst_way   = 3'd1;
+    inst_tag   = make_tag(3'd1);
+    inst_state = LW_ST_E;
+    inst_pf    = 1'b1;
+    step();
+    idle_inputs();
+    stw_valid = 3'b100;
+    stw_set   = {6'd9, 12'd0};
+    stw_way   = {3'd1, 6'd0};
+    stw_state = {LW_ST_S, 4'd0};
+    step();
+    idle_inputs();
+    stw_valid = 3'b001;
+    stw_set   = {12'd0, 6'd9};
+    stw_way   = {6'd0, 3'd1};
+    stw_state = {4'd0, LW_ST_I};
+    step();
+    idle_inputs();
+    pfm_use_valid = 2'b10;
+    pfm_use_set   = {6'd9, 6'd0};
+    pfm_use_way   = {3'd1, 3'd0};
+    #1;
+    if (pfm_use_first !== 2'b00) fail("mark survived a state write to I");
+    step();
+
+    // reinstalling a marked way without inst_pf clears the mark
+    idle_inputs();
+    inst_valid = 1'b1;
+    inst_set   = 6'd10;
+    inst_way   = 3'd0;
+    inst_tag   = make_tag(3'd0);
+    inst_state = LW_ST_S;
+    inst_pf    = 1'b1;
+    step();
+    idle_inputs();
+    inst_valid = 1'b1;
+    inst_set   = 6'd10;
+    inst_way   = 3'd0;
+    inst_tag   = make_tag(3'd0);
+    inst_state = LW_ST_S;
+    step();
+    idle_inputs();
+    pfm_use_valid = 2'b01;
+    pfm_use_set   = {6'd0, 6'd10};
+    pfm_use_way   = {3'd0, 3'd0};
+    #1;
+    if (pfm_use_first !== 2'b00) fail("install without inst_pf kept the old mark");
+    step();
+  endtask
+
   task automatic test_tags_random(input int n);
     // known tags in the sets under test before any state write makes them valid
     for (int s = 0; s < 8; s++) begin
@@ -487,14 +691,14 @@ module tb_array;
       end
     end
     for (int i = 0; i < n; i++) begin
-      logic [SET_W-1:0] ws [4];
-      logic [      2:0] ww [4];
-      logic [      3:0] wv;
+      logic [SET_W-1:0] ws [5];
+      logic [      2:0] ww [5];
+      logic [      4:0] wv;
       idle_inputs();
       tag_rd_s1  = $urandom_range(0, 3);
       tag_set_s1 = {$urandom_range(0, SETS - 1), $urandom_range(0, SETS - 1)};
       vic_set    = $urandom_range(0, SETS - 1);
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < 5; k++) begin
         ws[k] = $urandom_range(0, 7);  // few sets, so reads and writes meet often
         ww[k] = $urandom_range(0, 7);
         wv[k] = ($urandom_range(0, 2) == 0);
@@ -508,12 +712,23 @@ module tb_array;
       inst_way   = ww[1];
       inst_tag   = make_tag(ww[1]);
       inst_state = $urandom_range(1, 3);
-      stw_valid  = wv[3:2];
-      stw_set    = {ws[3], ws[2]};
-      stw_way    = {ww[3], ww[2]};
-      stw_state  = {2'($urandom_range(0, 3)), 2'($urandom_range(0, 3))};
-      mnt_req    = $urandom_range(0, 3);
-      for (int c = 0; c < 2; c++) begin
+      inst_pf    = $urandom_range(0, 1);
+      stw_valid  = wv[4:2];
+      stw_set    = {ws[4], ws[3], ws[2]};
+      stw_way    = {ww[4], ww[3], ww[2]};
+      stw_state  = {2'($urandom_range(0, 3)), 2'($urandom_range(0, 3)), 2'($urandom_range(0, 3))};
+      mnt_req    = $urandom_range(0, 15);
+      // Uses never name the way being installed, which held no line a load could hit.
+      for (int p = 0; p < 2; p++) begin
+        pfm_use_valid[p]            = $urandom_range(0, 2) == 0;
+        pfm_use_set[p*SET_W+:SET_W] = (p == 1 && $urandom_range(0, 3) == 0) ? pfm_use_set[0+:SET_W] :
+            SET_W'($urandom_range(0, 7));
+        pfm_use_way[3*p+:3]         = (p == 1 && $urandom_range(0, 1) == 0) ? pfm_use_way[2:0] :
+            3'($urandom_range(0, 7));
+        if (inst_valid && pfm_use_set[p*SET_W+:SET_W] == inst_set && pfm_use_way[3*p+:3] == inst_way)
+          pfm_use_valid[p] = 1'b0;
+      end
+      for (int c = 0; c < 4; c++) begin
         logic [SET_W-1:0] s;
         s = $urandom_range(0, 7);
         mnt_set[c*SET_W+:SET_W] = s;
@@ -721,6 +936,7 @@ module tb_array;
   initial begin
     cycle = 0;
     checks = 0;
+    pfm_first_seen = 0;
     max_bg_wait = 0;
     two_thread_contests = 0;
     wins[0] = 0;
@@ -730,6 +946,7 @@ module tb_array;
       for (int w = 0; w < 8; w++) begin
         ref_state[s][w] = LW_ST_I;
         ref_tag_known[s][w] = 1'b0;
+        ref_pfm[s][w] = 1'b0;
         for (int b = 0; b < 8; b++) ref_data_known[b][w][s] = 1'b0;
       end
     end
@@ -747,6 +964,7 @@ module tb_array;
     @(negedge clk);
 
     test_tags_directed();
+    test_mnt_prefetch();
     test_tags_random(4000);
     test_fairness(100);
     test_bg_bound(1'b0);
@@ -760,6 +978,8 @@ module tb_array;
     $display(
         "tb_array: %0d checks, %0d two-thread contests (thread 0 %0d, thread 1 %0d), longest background wait %0d",
         checks, two_thread_contests, wins[0], wins[1], max_bg_wait);
+    if (pfm_first_seen == 0) fail("no first use of a marked way in the whole run");
+    $display("tb_array: %0d first uses of marked ways", pfm_first_seen);
     $display("PASS tb_array");
     $finish;
   end

@@ -102,6 +102,8 @@ module tb_evict;
   wire  [                   2:0] vic_way;
   wire                           vic_settled_valid;
   wire  [        MSHR_IDX_W-1:0] vic_settled_mshr;
+  wire                           vic_line_valid;
+  wire  [            LINE_W-1:0] vic_line;
 
   // RESERVATIONS
   logic [             MSHRS-1:0] d_rsv_valid = '0;
@@ -285,6 +287,8 @@ module tb_evict;
       .vic_way          (vic_way),
       .vic_settled_valid(vic_settled_valid),
       .vic_settled_mshr (vic_settled_mshr),
+      .vic_line_valid   (vic_line_valid),
+      .vic_line         (vic_line),
       .rsv_valid        (rsv_valid),
       .rsv_set          (rsv_set),
       .rsv_way          (rsv_way),
@@ -691,6 +695,7 @@ module tb_evict;
   logic [ 37:0] last_ans_line;
   logic [511:0] last_ans_data;
   int           n_reldata = 0;
+  int           n_vic_lines = 0;
   int           n_gnt_grants = 0;
   logic [ 37:0] last_rel_line;
   int           last_rel_source;
@@ -867,6 +872,15 @@ module tb_evict;
           $fatal(1, "cycle %0d: victim way %0d, expected %0d", cycle, vic_way, way);
         if (inv_valid !== exp_gnt || (exp_gnt && (inv_set != vic_req_set || inv_way != way)))
           $fatal(1, "cycle %0d: inv does not follow the choice", cycle);
+        if (vic_line_valid !== (exp_gnt && a_state[vic_req_set][way] != LW_ST_I))
+          $fatal(1, "cycle %0d: vic_line_valid %0b, expected %0b", cycle, vic_line_valid,
+                 exp_gnt && a_state[vic_req_set][way] != LW_ST_I);
+        if (vic_line_valid) begin
+          if (vic_line !== {a_tag[vic_req_set][way], vic_req_set})
+            $fatal(1, "cycle %0d: vic_line %h, expected %h", cycle, vic_line,
+                   {a_tag[vic_req_set][way], vic_req_set});
+          n_vic_lines++;
+        end
         if (exp_gnt) begin
           if (a_state[vic_req_set][way] != LW_ST_I) begin
             next_ntf      = 1'b1;
@@ -889,7 +903,7 @@ module tb_evict;
             next_clean_mshr = vic_req_mshr;
           end
         end
-      end else if (vic_gnt || inv_valid) begin
+      end else if (vic_gnt || inv_valid || vic_line_valid) begin
         $fatal(1, "cycle %0d: grant without a request", cycle);
       end
 
@@ -1461,6 +1475,9 @@ module tb_evict;
   endtask
 
   // one request, answer checked by the reference
+  logic        asked_line_valid;
+  logic [37:0] asked_line;
+
   task automatic ask_victim(bit t, int s, int m, output bit got, output int way);
     d_vic_valid  <= 1'b1;
     d_vic_thread <= t;
@@ -1469,6 +1486,8 @@ module tb_evict;
     @(negedge clk);
     got = vic_gnt;
     way = vic_way;
+    asked_line_valid = vic_line_valid;
+    asked_line       = vic_line;
     @(posedge clk);
     d_vic_valid <= 1'b0;
   endtask
@@ -1552,6 +1571,8 @@ module tb_evict;
     tick();
     ask_victim(1'b0, s, m, got, way);
     if (!got || way != w) $fatal(1, "directed dirty eviction refused");
+    if (!asked_line_valid || asked_line !== line)
+      $fatal(1, "directed dirty eviction names line %h, expected %h", asked_line, line);
     way_mask_t0 <= 8'hFF;
   endtask
 
@@ -1889,6 +1910,8 @@ module tb_evict;
     end
     $display("port trace: %0d cycles, checksum %016h", trace_cycles, trace_sum);
 
+    if (n_vic_lines == 0) $fatal(1, "no valid victim line seen");
+    $display("victim lines: %0d checked", n_vic_lines);
     $display("PASS tb_evict");
     $finish;
   end

@@ -85,6 +85,12 @@ module tb_pipe;
   logic [           1:0] hit_valid_s3;
   logic [   2*SET_W-1:0] hit_set_s3;
   logic [           5:0] hit_way_s3;
+  logic [           1:0] pfm_use_valid;
+  logic [   2*SET_W-1:0] pfm_use_set;
+  logic [           5:0] pfm_use_way;
+  logic [           1:0] pfm_use_thread;
+  logic [ 2*(PA_W-6)-1:0] pfm_use_line;
+  logic [           1:0] pfm_use_first;
   logic [           1:0] err_core_if;
 
   // ARRAY WRITE PORTS (setup only)
@@ -93,6 +99,7 @@ module tb_pipe;
   logic [           2:0] inst_way;
   logic [     TAG_W-1:0] inst_tag;
   logic [           1:0] inst_state;
+  logic                  inst_pf;
   logic [           3:0] bg_req;
   logic [          31:0] bg_mask;
   logic [   4*SET_W-1:0] bg_set;
@@ -178,6 +185,11 @@ module tb_pipe;
         .hit_valid_s3    (hit_valid_s3[p]),
         .hit_set_s3      (hit_set_s3[p*SET_W+:SET_W]),
         .hit_way_s3      (hit_way_s3[3*p+:3]),
+        .pfm_use_valid   (pfm_use_valid[p]),
+        .pfm_use_set     (pfm_use_set[p*SET_W+:SET_W]),
+        .pfm_use_way     (pfm_use_way[3*p+:3]),
+        .pfm_use_thread  (pfm_use_thread[p]),
+        .pfm_use_line    (pfm_use_line[p*(PA_W-6)+:PA_W-6]),
         .lock_valid      (1'b0),
         .lock_set        ('0),
         .lock_way        (3'd0),
@@ -203,7 +215,7 @@ module tb_pipe;
       .bank_thread_s2(bank_thread_s2),
       .bank_gnt_s2   (bank_gnt_s2),
       .bank_data_s3  (bank_data_s3),
-      .mnt_req       (2'b00),
+      .mnt_req       (4'b0000),
       .mnt_set       ('0),
       .mnt_tag       ('0),
       .mnt_gnt       (),
@@ -222,10 +234,15 @@ module tb_pipe;
       .inst_way      (inst_way),
       .inst_tag      (inst_tag),
       .inst_state    (inst_state),
-      .stw_valid     (2'b00),
+      .stw_valid     (3'b000),
       .stw_set       ('0),
       .stw_way       ('0),
       .stw_state     ('0),
+      .inst_pf       (inst_pf),
+      .pfm_use_valid (pfm_use_valid),
+      .pfm_use_set   (pfm_use_set),
+      .pfm_use_way   (pfm_use_way),
+      .pfm_use_first (pfm_use_first),
       .bg_req        (bg_req),
       .bg_write      (4'b0001),
       .bg_thread     (4'b0000),
@@ -246,6 +263,7 @@ module tb_pipe;
 
   // CACHE CONTENTS, SQ, CSB AND MSHR SETTINGS
   int               line_way        [longint];  // installed line address to way
+  logic             line_mark       [longint];  // prefetched mark of an installed line
   logic             sq_valid        [2];
   logic [ PA_W-1:0] sq_pa           [2];
   logic [      1:0] sq_size         [2];
@@ -359,6 +377,8 @@ module tb_pipe;
     logic                alloc;
     logic [2:0]          way;
     logic                touched;
+    logic                csb_full;    // every byte from the CSB
+    logic                used;        // raised pfm_use_valid in S3
   } exp_t;
 
   exp_t exp_q[2][$];
@@ -368,6 +388,8 @@ module tb_pipe;
   int split_replays;
   int err_due[2];
   int data_rsp[2];
+  int first_uses;
+  int shared_first_uses;
 
   always @(posedge clk) begin
     cyc <= cyc + 1;
@@ -428,6 +450,7 @@ module tb_pipe;
         sq_bytes[8*k+:8] = sq_data[thr][8*(pa+k-sq_pa[thr])+:8];
       end
     end
+    e.csb_full = csb_cnt == n;
     e.kind = LW_RSP_DATA;
     if (off + n > 64) begin
       e.kind  = LW_RSP_EXC;
@@ -559,8 +582,50 @@ module tb_pipe;
       end
     end
 
+    check_uses();
     @(negedge clk);
     check_outputs();
+  endtask
+
+  // Prefetched mark uses in S3, seen after this cycle's flush is applied. A load uses its
+  // line when it is answered data read from the array, and pipe 0 takes the first use when
+  // both pipes use one line.
+  task automatic check_uses();
+    logic [PA_W-7:0] use_line[2];
+
+    for (int p = 0; p < 2; p++) begin
+      use_line[p] = pfm_use_line[p*(PA_W-6)+:PA_W-6];
+      if (pfm_use_first[p] && !pfm_use_valid[p]) fail($sformatf("pipe %0d first use without a use", p));
+      foreach (exp_q[p][i]) begin
+        if (exp_q[p][i].due == cyc + 2) begin
+          if (pfm_use_valid[p]) begin
+            logic exp_first;
+            if (!exp_q[p][i].array_hit || !exp_q[p][i].answer || exp_q[p][i].csb_full)
+              fail($sformatf("pipe %0d use by a load not answered from the array", p));
+            if (pfm_use_set[p*SET_W+:SET_W] !== exp_q[p][i].pa[11:6] ||
+                pfm_use_way[3*p+:3] !== exp_q[p][i].way || pfm_use_thread[p] !== exp_q[p][i].thread ||
+                use_line[p] !== exp_q[p][i].pa[PA_W-1:6])
+              fail($sformatf("pipe %0d use fields", p));
+            exp_q[p][i].used = 1'b1;
+            exp_first = line_mark.exists(longint'(use_line[p])) && line_mark[longint'(use_line[p])];
+            if (p == 1 && pfm_use_valid[0] && use_line[0] == use_line[1]) begin
+              if (exp_first && pfm_use_first[0]) shared_first_uses++;
+              exp_first = 1'b0;
+            end
+            if (pfm_use_first[p] !== exp_first)
+              fail($sformatf("pipe %0d pfm_use_first %b expected %b", p, pfm_use_first[p], exp_first));
+            if (exp_first) first_uses++;
+          end else if (exp_q[p][i].array_hit && exp_q[p][i].answer && !exp_q[p][i].csb_full &&
+                       !exp_q[p][i].bank_maybe) begin
+            fail($sformatf("pipe %0d load answered from the array without a use", p));
+          end
+        end
+      end
+      if (pfm_use_valid[p] && !(exp_q[p].size() > 0)) fail("use from an empty pipe");
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (pfm_use_valid[p]) line_mark[longint'(use_line[p])] = 1'b0;
+    end
   endtask
 
   // S3, S4 AND RESPONSE CHECKS
@@ -615,6 +680,7 @@ module tb_pipe;
           if (e.bank_maybe && e.array_hit && rsp_kind[2*p+:2] == LW_RSP_REPLAY && rsp_cause[3*p+:3] == LW_RPL_BANK) begin
             bank_replays++;
             if (e.touched) fail("touch on a load that lost its bank");
+            if (e.used) fail("use by a load that lost its bank");
           end else begin
             if (rsp_kind[2*p+:2] !== e.kind)
               fail($sformatf("pipe %0d kind %0d expected %0d", p, rsp_kind[2*p+:2], e.kind));
@@ -631,6 +697,7 @@ module tb_pipe;
                    e.sgn
                    ));
             if (e.array_hit && !e.touched) fail("array hit without a touch");
+            if (e.array_hit && !e.csb_full && !e.used) fail("array data without a use");
             if (e.kind == LW_RSP_DATA) data_rsp[p]++;
           end
           checks++;
@@ -655,7 +722,8 @@ module tb_pipe;
   endtask
 
   // SETUP: fill lines through the refill client and install their tags
-  task automatic install(input logic [PA_W-7:0] line, input int way, input logic [1:0] st);
+  task automatic install(input logic [PA_W-7:0] line, input int way, input logic [1:0] st,
+                         input logic pf = 1'b0);
     logic [7:0] left;
     left = 8'hFF;
     while (left != 0) begin
@@ -675,9 +743,12 @@ module tb_pipe;
     inst_way   = 3'(way);
     inst_tag   = line[PA_W-7:SET_W];
     inst_state = st;
+    inst_pf    = pf;
     @(negedge clk);
     inst_valid = 1'b0;
-    line_way[longint'(line)] = way;
+    inst_pf    = 1'b0;
+    line_way[longint'(line)]  = way;
+    line_mark[longint'(line)] = pf;
   endtask
 
   // ADDRESS POOLS
@@ -916,6 +987,60 @@ module tb_pipe;
     port_busy = 2'b00;
   endtask
 
+  // Lines installed as prefetched, used once by one pipe, by both pipes in one cycle,
+  // and by loads that take no array data.
+  task automatic test_marks();
+    logic [PA_W-7:0] ml[4];
+    drain();
+    for (int i = 0; i < 4; i++) begin
+      ml[i] = hit_lines[3 * i];
+      install(ml[i], line_way[longint'(ml[i])], LW_ST_S, 1'b1);
+    end
+    @(negedge clk);
+    clear_issue();
+    set_issue(1, 1'b0, {20'd0, ml[0], 6'd8}, LW_SIZE_D, 1'b0);
+    step();
+    clear_issue();
+    set_issue(0, 1'b1, {20'd0, ml[0], 6'd16}, LW_SIZE_D, 1'b0);
+    step();
+    clear_issue();
+    set_issue(0, 1'b0, {20'd0, ml[1], 6'd0}, LW_SIZE_D, 1'b0);
+    set_issue(1, 1'b1, {20'd0, ml[1], 6'd32}, LW_SIZE_D, 1'b0);
+    step();
+    drain();
+    // every byte from the CSB, then a load of the same line that reads the array
+    csb_valid[0] = 1'b1;
+    csb_line[0]  = ml[2];
+    csb_mask[0]  = 64'h0000_0000_0000_00FF;
+    for (int k = 0; k < 64; k++) csb_byte[0][k] = $urandom();
+    clear_issue();
+    set_issue(0, 1'b0, {20'd0, ml[2], 6'd0}, LW_SIZE_D, 1'b0);
+    step();
+    clear_issue();
+    set_issue(0, 1'b0, {20'd0, ml[2], 6'd8}, LW_SIZE_D, 1'b0);
+    step();
+    // a flush kills the load of the last line, a later load uses it
+    clear_issue();
+    set_issue(1, 1'b1, {20'd0, ml[3], 6'd0}, LW_SIZE_D, 1'b0);
+    step();
+    clear_issue();
+    step();
+    step(1'b1, 1'b1, next_rob[1] - 8'd1);
+    drain();
+    clear_issue();
+    set_issue(1, 1'b1, {20'd0, ml[3], 6'd0}, LW_SIZE_D, 1'b0);
+    step();
+    drain();
+    reset_env();
+    for (int i = 0; i < 4; i++) begin
+      if (line_mark[longint'(ml[i])]) fail($sformatf("marked line %0d never used", i));
+    end
+    if (shared_first_uses == 0) fail("both pipes never used one marked line in one cycle");
+    // marks again for the random run
+    for (int i = 0; i < 8; i++) install(hit_lines[i], line_way[longint'(hit_lines[i])], LW_ST_E, 1'b1);
+    @(negedge clk);
+  endtask
+
   task automatic test_random(input int n);
     for (int i = 0; i < n; i++) begin
       if (i % 500 == 0) begin
@@ -977,6 +1102,9 @@ module tb_pipe;
     inst_way      = '0;
     inst_tag      = '0;
     inst_state    = '0;
+    inst_pf       = 1'b0;
+    first_uses    = 0;
+    shared_first_uses = 0;
     bg_req        = '0;
     bg_mask       = '0;
     bg_set        = '0;
@@ -1014,11 +1142,14 @@ module tb_pipe;
     test_forwarding();
     test_flush();
     test_core_if();
+    test_marks();
     test_random(6000);
 
     $display(
         "tb_pipe: %0d responses checked, %0d bank replays, %0d pairs that both lost a split grant",
         checks, bank_replays, split_replays);
+    $display("tb_pipe: %0d first uses of marked lines, %0d with both pipes on the line", first_uses,
+             shared_first_uses);
     $display("PASS tb_pipe");
     $finish;
   end
