@@ -220,8 +220,8 @@ Tags and MESI state are flops with these ports.
 
 * Pipe reads: ``tag_rd_s1`` with ``tag_set_s1`` registers the 8-way row for S2. These
   reads see the state before any write of the same cycle.
-* Maintenance lookups, client 0 probe, client 1 drain and client 2 atomic: ``mnt_req``
-  with set and tag. One is granted a cycle (``mnt_gnt``, combinational), in that
+* Maintenance lookups, client 0 probe, client 1 drain, client 2 atomic and client 3
+  prefetch check: ``mnt_req`` with set and tag. One is granted a cycle (``mnt_gnt``, combinational), in that
   order. The result (hit, way, state) is registered and valid in the next cycle on
   ``mnt_rsp_*``. It reflects every tag and state write of the lookup cycle, so a victim
   chosen in the lookup cycle is seen as a miss.
@@ -231,6 +231,14 @@ Tags and MESI state are flops with these ports.
   ``inst`` (tag and state of an install or an Upgrade completion), ``stw[c]`` (state of
   one way, client 0 probe downgrade, client 1 drain E to M, client 2 atomic E to M).
   Units never write one way in one cycle through two ports.
+
+Each way also holds a prefetched mark in a flop, cleared by reset. Every install writes
+it from ``inst_pf``, and an invalidation, a state write to I or the first use clears it.
+A use comes from a load pipe on ``pfm_use_*``, and ``pfm_use_first`` is raised in the
+same cycle, combinationally, when the way's mark is set. When both pipes use one way in
+one cycle, only pipe 0 gets the first use. An install writes its mark over a use or an
+invalidation of the way in the same cycle, and a state write to I of the way is applied
+after the install.
 
 Each bank is two one-port 256x64 macros (ways 0 to 3 and ways 4 to 7) behind
 ``lw_sram_1p``. The arbiter grants each macro to one requester a cycle.
@@ -495,7 +503,8 @@ through ``inv_*``. A dirty (M) victim takes a write-back buffer entry, whose dat
 read out through background client 2. A thread is guaranteed ``min(MSHR_FLOOR, 4)`` entries and may hold at most
 ``WBB_THREAD_MAX``. Without an entry, ``vic_gnt`` stays low. Every eviction of a valid
 line notifies both LQs (source 0). The entry sends ReleaseData through ``rel_*`` and
-frees on ReleaseAck (``rack_*``).
+frees on ReleaseAck (``rack_*``). A valid line chosen as a victim is also given, in the
+cycle of the choice, on ``vic_line_valid`` and ``vic_line`` for the prefetch check.
 
 Coherence agent
 ---------------
@@ -709,3 +718,15 @@ issues nothing. ``cnt_drop`` counts all three kinds.
 offer, the thread other than the one last taken is offered (thread 0 first after
 reset). The offered request may change in a cycle where it is not taken. Reset empties
 the table, the queues and the event registers.
+
+Uses of prefetched lines
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load pipe reports a use of a line in the cache on ``pfm_use_valid`` in S3, with the
+set, way, thread and physical line. The load must be answered data read from the array:
+its tag hit, its banks were granted, the way is not locked, no older store forwards to
+it in whole or in part, it has no order replay, and the CSB supplies fewer than all of
+its bytes. A load that replays, that a flush kills in S3, or that takes all its bytes
+from the store queue or the CSB does not use the line. A load answered from a fill
+buffer is reported by the MSHR file instead. A flush that arrives once the load has
+left S3 does not undo the use, because the line has been read by then.
