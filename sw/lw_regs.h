@@ -46,7 +46,7 @@
 #define LW_STAT_CORE_IF          (1ull << 1)
 #define LW_STATUS_RESET          0ull
 
-/* Stride prefetcher. Specified but not yet in the RTL, so these offsets read zero. */
+/* Stride prefetcher */
 #define LW_CSR_PF_CTRL           0x020u
 #define LW_CSR_PF_CNT_T0         0x200u
 #define LW_CSR_PF_CNT_T1         0x220u

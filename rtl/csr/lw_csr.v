@@ -21,6 +21,8 @@ module lw_csr #(
     output wire [7:0] way_mask_t0,
     output wire [7:0] way_mask_t1,
     output wire [3:0] mshr_floor,
+    output wire [1:0] pf_enable,
+    output wire [7:0] pf_degree,
 
     // OCCUPANCY (thread 0 in the low field)
     input wire [  2*(LQ_IDX_W+1)-1:0] lq_occ,
@@ -36,6 +38,9 @@ module lw_csr #(
     input wire [1:0] disp_stall,
     input wire [1:0] amo_answer,
     input wire [1:0] sc_fail,
+    input wire [1:0] pf_cnt_sent,
+    input wire [3:0] pf_cnt_useful,
+    input wire [5:0] pf_cnt_drop,
 
     // ERRORS
     input  wire       err_lsq,
@@ -60,12 +65,17 @@ module lw_csr #(
   localparam [EV_IDX_W-1:0] EV_STALL = LW_CNT_DISP_STALL - LW_CNT_RPL_TLB;
   localparam [EV_IDX_W-1:0] EV_ATOMICS = LW_CNT_ATOMICS - LW_CNT_RPL_TLB;
   localparam [EV_IDX_W-1:0] EV_SC_FAIL = LW_CNT_SC_FAIL - LW_CNT_RPL_TLB;
+  localparam PF_COUNTERS = 2 * LW_PF_CNT_NUM;
+  localparam PF_BLOCK_W = 5;  // prefetch counter block span in address bits
+  localparam PF_INC_W = 3;
+  localparam [2:0] PF_PER_THREAD = LW_PF_CNT_NUM;
 
   integer                         pipe_i;
   integer                         clear_i;
   integer                         count_i;
   integer                         stall_t;
   integer                         read_i;
+  integer                         pf_i;
 
   // REGISTERS
   reg     [                  7:0] way_mask_t0_q;
@@ -73,10 +83,14 @@ module lw_csr #(
   reg     [                  3:0] mshr_floor_q;
   reg     [        LW_STAT_W-1:0] status_q;
   reg     [2*EVENTS*CNT_BITS-1:0] event_cnt_q;
+  reg     [                  1:0] pf_enable_q;
+  reg     [                  7:0] pf_degree_q;
 
   assign way_mask_t0  = way_mask_t0_q;
   assign way_mask_t1  = way_mask_t1_q;
   assign mshr_floor   = mshr_floor_q;
+  assign pf_enable    = pf_enable_q;
+  assign pf_degree    = pf_degree_q;
   assign status_error = |status_q;
   assign csr_ready    = rst_n;
 
@@ -93,6 +107,12 @@ module lw_csr #(
   wire              hit_counter;
   wire [       3:0] block_event;
   wire [SLOT_W-1:0] block_slot;
+  wire              hit_pf_ctrl;
+  wire              hit_pf_block;
+  wire              pf_block_thread;
+  wire [       1:0] pf_block_index;
+  wire              hit_pf_counter;
+  wire [       2:0] pf_slot;
 
   assign bus_write = csr_valid && csr_ready && csr_write;
   assign bus_read = csr_valid && csr_ready && !csr_write;
@@ -107,6 +127,14 @@ module lw_csr #(
   assign hit_counter = hit_block && (csr_addr[2:0] == 3'b000) && (block_index < LW_CNT_NUM);
   assign block_event = block_index - LW_CNT_RPL_TLB;
   assign block_slot = (block_thread ? EV_PER_THREAD : {SLOT_W{1'b0}}) + {1'b0, block_event};
+
+  assign hit_pf_ctrl = (csr_addr == LW_CSR_PF_CTRL);
+  assign hit_pf_block = (csr_addr[LW_CSR_ADDR_W-1:PF_BLOCK_W] == LW_CSR_PF_CNT_T0[LW_CSR_ADDR_W-1:PF_BLOCK_W]) ||
+                        (csr_addr[LW_CSR_ADDR_W-1:PF_BLOCK_W] == LW_CSR_PF_CNT_T1[LW_CSR_ADDR_W-1:PF_BLOCK_W]);
+  assign pf_block_thread = (csr_addr[LW_CSR_ADDR_W-1:PF_BLOCK_W] == LW_CSR_PF_CNT_T1[LW_CSR_ADDR_W-1:PF_BLOCK_W]);
+  assign pf_block_index = csr_addr[4:3];
+  assign hit_pf_counter = hit_pf_block && (csr_addr[2:0] == 3'b000) && (pf_block_index < LW_PF_CNT_NUM);
+  assign pf_slot = (pf_block_thread ? PF_PER_THREAD : 3'd0) + {1'b0, pf_block_index};
 
   // EVENT COUNT PER CYCLE
   reg [         1:0] event_inc   [0:2*EVENTS-1];
@@ -148,6 +176,16 @@ module lw_csr #(
 
   // CONFIGURATION AND STATUS
   wire [LW_STAT_W-1:0] status_set;
+  wire [          3:0] degree_in   [0:1];
+  wire [          7:0] degree_write;
+
+  // DEGREE clamp
+  assign degree_in[0] = csr_wdata[LW_PF_CTRL_DEGREE+:4];
+  assign degree_in[1] = csr_wdata[LW_PF_CTRL_THREAD_W+LW_PF_CTRL_DEGREE+:4];
+  assign degree_write[3:0] = (degree_in[0] < LW_PF_DEGREE_MIN) ? LW_PF_DEGREE_MIN :
+                             (degree_in[0] > LW_PF_DEGREE_MAX) ? LW_PF_DEGREE_MAX : degree_in[0];
+  assign degree_write[7:4] = (degree_in[1] < LW_PF_DEGREE_MIN) ? LW_PF_DEGREE_MIN :
+                             (degree_in[1] > LW_PF_DEGREE_MAX) ? LW_PF_DEGREE_MAX : degree_in[1];
 
   assign status_set[LW_STAT_PROTOCOL] = err_protocol || err_mshr;
   assign status_set[LW_STAT_CORE_IF]  = err_lsq || (|err_pipe);
@@ -158,6 +196,8 @@ module lw_csr #(
       way_mask_t1_q <= LW_WAY_MASK_RESET;
       mshr_floor_q  <= LW_MSHR_FLOOR_RESET;
       status_q      <= {LW_STAT_W{1'b0}};
+      pf_enable_q   <= 2'b00;
+      pf_degree_q   <= {LW_PF_DEGREE_RESET, LW_PF_DEGREE_RESET};
     end else begin
       if (bus_write && hit_mask_t0) begin
         way_mask_t0_q <= (csr_wdata[7:0] == 8'h00) ? LW_WAY_MASK_RESET : csr_wdata[7:0];
@@ -168,6 +208,11 @@ module lw_csr #(
 
       if (bus_write && hit_floor) begin
         mshr_floor_q <= (csr_wdata > {60'd0, LW_MSHR_FLOOR_MAX}) ? LW_MSHR_FLOOR_MAX : csr_wdata[3:0];
+      end
+
+      if (bus_write && hit_pf_ctrl) begin
+        pf_enable_q <= {csr_wdata[LW_PF_CTRL_THREAD_W+LW_PF_CTRL_EN], csr_wdata[LW_PF_CTRL_EN]};
+        pf_degree_q <= degree_write;
       end
 
       // A new error in the cycle of a clear stays set.
@@ -210,6 +255,44 @@ module lw_csr #(
     end
   end
 
+  // PREFETCH COUNTERS
+  // The increments are registered as for the event counters. Slots are thread-major and in
+  // counter order.
+  reg [      PF_INC_W-1:0] pf_inc      [0:PF_COUNTERS-1];
+  reg [      PF_INC_W-1:0] pf_inc_q    [0:PF_COUNTERS-1];
+  reg [PF_COUNTERS*CNT_BITS-1:0] pf_cnt_q;
+  reg [PF_COUNTERS*CNT_BITS-1:0] pf_sum;
+
+  always @* begin
+    for (pf_i = 0; pf_i < 2; pf_i = pf_i + 1) begin
+      pf_inc[pf_i*LW_PF_CNT_NUM+{30'd0, LW_PF_CNT_SENT}]    = {2'b00, pf_cnt_sent[pf_i]};
+      pf_inc[pf_i*LW_PF_CNT_NUM+{30'd0, LW_PF_CNT_USEFUL}]  = {1'b0, pf_cnt_useful[2*pf_i+:2]};
+      pf_inc[pf_i*LW_PF_CNT_NUM+{30'd0, LW_PF_CNT_DROPPED}] = pf_cnt_drop[3*pf_i+:3];
+    end
+    for (pf_i = 0; pf_i < PF_COUNTERS; pf_i = pf_i + 1) begin
+      pf_sum[pf_i*CNT_BITS+:CNT_BITS] = pf_cnt_q[pf_i*CNT_BITS+:CNT_BITS] +
+                                        {{(CNT_BITS - PF_INC_W) {1'b0}}, pf_inc_q[pf_i]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_cnt_q <= {PF_COUNTERS * CNT_BITS{1'b0}};
+      for (pf_i = 0; pf_i < PF_COUNTERS; pf_i = pf_i + 1) begin
+        pf_inc_q[pf_i] <= {PF_INC_W{1'b0}};
+      end
+    end else begin
+      for (pf_i = 0; pf_i < PF_COUNTERS; pf_i = pf_i + 1) begin
+        pf_inc_q[pf_i] <= pf_inc[pf_i];
+        if (bus_write && hit_pf_counter && (pf_slot == pf_i[2:0])) begin
+          pf_cnt_q[pf_i*CNT_BITS+:CNT_BITS] <= {CNT_BITS{1'b0}};
+        end else begin
+          pf_cnt_q[pf_i*CNT_BITS+:CNT_BITS] <= pf_sum[pf_i*CNT_BITS+:CNT_BITS];
+        end
+      end
+    end
+  end
+
   // READ DATA
   reg [63:0] read_value;
 
@@ -223,6 +306,16 @@ module lw_csr #(
       read_value = {60'h0, mshr_floor_q};
     end else if (hit_status) begin
       read_value = {{(64 - LW_STAT_W) {1'b0}}, status_q};
+    end else if (hit_pf_ctrl) begin
+      read_value = {
+        48'h0, pf_degree_q[7:4], 3'b000, pf_enable_q[1], pf_degree_q[3:0], 3'b000, pf_enable_q[0]
+      };
+    end else if (hit_pf_counter) begin
+      for (read_i = 0; read_i < PF_COUNTERS; read_i = read_i + 1) begin
+        if (pf_slot == read_i[2:0]) begin
+          read_value = pf_sum[read_i*CNT_BITS+:CNT_BITS];
+        end
+      end
     end else if (hit_counter) begin
       case (block_index)
         LW_CNT_LQ_OCC:

@@ -212,7 +212,6 @@ localparam LW_PF_DEGREE_MAX   = 4'd8;
 localparam LW_PF_DEGREE_MIN   = 4'd1;
 
 // PREFETCHER REGISTERS
-// Specified for the prefetcher and not yet decoded by the RTL, so these offsets read zero.
 localparam LW_CSR_PF_CTRL      = 12'h020;
 localparam LW_CSR_PF_CNT_T0    = 12'h200;  // thread 0 prefetch counter block
 localparam LW_CSR_PF_CNT_T1    = 12'h220;  // thread 1 prefetch counter block
