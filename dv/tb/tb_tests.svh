@@ -953,9 +953,29 @@ task automatic t_csr_regs();
       csr_read((t ? LW_CSR_CNT_T1 : LW_CSR_CNT_T0) + 8 * k, v);
       if (v != 0) $fatal(1, "csr_regs: thread %0d counter %0d reset %h", t, k, v);
     end
-  csr_read(12'h020, v); if (v != 0) $fatal(1, "csr_regs: unused offset 0x020 reads %h", v);
   csr_read(12'h170, v); if (v != 0) $fatal(1, "csr_regs: unused offset 0x170 reads %h", v);
   csr_read(12'hFF8, v); if (v != 0) $fatal(1, "csr_regs: unused offset 0xFF8 reads %h", v);
+
+  // prefetcher control and counters, with no load issued yet
+  csr_read(LW_CSR_PF_CTRL, v); if (v != 64'h4040) $fatal(1, "csr_regs: PF_CTRL reset %h", v);
+  for (int t = 0; t < 2; t++)
+    for (int k = 0; k < LW_PF_CNT_NUM; k++) begin
+      csr_read((t ? LW_CSR_PF_CNT_T1 : LW_CSR_PF_CNT_T0) + 8 * k, v);
+      if (v != 0) $fatal(1, "csr_regs: thread %0d prefetch counter %0d reset %h", t, k, v);
+      csr_write((t ? LW_CSR_PF_CNT_T1 : LW_CSR_PF_CNT_T0) + 8 * k, 64'h55);
+      csr_read((t ? LW_CSR_PF_CNT_T1 : LW_CSR_PF_CNT_T0) + 8 * k, v);
+      if (v != 0) $fatal(1, "csr_regs: thread %0d prefetch counter %0d after a write %h", t, k, v);
+    end
+  csr_read(12'h218, v); if (v != 0) $fatal(1, "csr_regs: unused offset 0x218 reads %h", v);
+  csr_read(12'h238, v); if (v != 0) $fatal(1, "csr_regs: unused offset 0x238 reads %h", v);
+  csr_write(LW_CSR_PF_CTRL, 64'hFFFF_FFFF_FFFF_FFFF);
+  csr_read(LW_CSR_PF_CTRL, v); if (v != 64'h8181) $fatal(1, "csr_regs: PF_CTRL all ones stored %h", v);
+  csr_write(LW_CSR_PF_CTRL, 64'h0000_0000_0000_9030);
+  csr_read(LW_CSR_PF_CTRL, v); if (v != 64'h8030) $fatal(1, "csr_regs: PF_CTRL 0x9030 stored %h", v);
+  csr_write(LW_CSR_PF_CTRL, 64'hF000_0000_0000_0000);
+  csr_read(LW_CSR_PF_CTRL, v); if (v != 64'h1010) $fatal(1, "csr_regs: PF_CTRL zero DEGREE stored %h", v);
+  csr_write(LW_CSR_PF_CTRL, 64'h4040);
+  csr_read(LW_CSR_PF_CTRL, v); if (v != 64'h4040) $fatal(1, "csr_regs: PF_CTRL not restored, %h", v);
 
   // masks and floor
   csr_write(LW_CSR_WAY_MASK_T0, 64'h5A); csr_read(LW_CSR_WAY_MASK_T0, v); if (v != 64'h5A) $fatal(1, "csr_regs: WAY_MASK_T0 %h", v);

@@ -13,7 +13,11 @@ module tb_csr;
   localparam logic [11:0] A_STATUS = 12'h018;
   localparam logic [11:0] A_CNT_T0 = 12'h100;
   localparam logic [11:0] A_CNT_T1 = 12'h180;
+  localparam logic [11:0] A_PF_CTRL = 12'h020;
+  localparam logic [11:0] A_PF_CNT_T0 = 12'h200;
+  localparam logic [11:0] A_PF_CNT_T1 = 12'h220;
   localparam int COUNTERS = 14;
+  localparam int PF_COUNTERS = 3;
   localparam logic [1:0] RSP_MISS = 2'd1;
   localparam logic [1:0] RSP_REPLAY = 2'd2;
 
@@ -36,6 +40,8 @@ module tb_csr;
   logic [                 7:0] way_mask_t0;
   logic [                 7:0] way_mask_t1;
   logic [                 3:0] mshr_floor;
+  logic [                 1:0] pf_enable;
+  logic [                 7:0] pf_degree;
   logic [  2*(LQ_IDX_W+1)-1:0] lq_occ;
   logic [  2*(SQ_IDX_W+1)-1:0] sq_occ;
   logic [ 2*(CSB_IDX_W+1)-1:0] csb_occ;
@@ -47,6 +53,9 @@ module tb_csr;
   logic [                 1:0] disp_stall;
   logic [                 1:0] amo_answer;
   logic [                 1:0] sc_fail;
+  logic [                 1:0] pf_cnt_sent;
+  logic [                 3:0] pf_cnt_useful;
+  logic [                 5:0] pf_cnt_drop;
   logic                        err_lsq;
   logic [                 1:0] err_pipe;
   logic                        err_mshr;
@@ -77,6 +86,8 @@ module tb_csr;
       .way_mask_t0  (way_mask_t0),
       .way_mask_t1  (way_mask_t1),
       .mshr_floor   (mshr_floor),
+      .pf_enable    (pf_enable),
+      .pf_degree    (pf_degree),
       .lq_occ       (lq_occ),
       .sq_occ       (sq_occ),
       .csb_occ      (csb_occ),
@@ -88,6 +99,9 @@ module tb_csr;
       .disp_stall   (disp_stall),
       .amo_answer   (amo_answer),
       .sc_fail      (sc_fail),
+      .pf_cnt_sent  (pf_cnt_sent),
+      .pf_cnt_useful(pf_cnt_useful),
+      .pf_cnt_drop  (pf_cnt_drop),
       .err_lsq      (err_lsq),
       .err_pipe     (err_pipe),
       .err_mshr     (err_mshr),
@@ -100,12 +114,17 @@ module tb_csr;
   logic [ 3:0] m_floor;
   logic [ 1:0] m_status;
   logic [63:0] m_cnt              [2] [COUNTERS];
+  logic        m_pf_en            [2];
+  logic [ 3:0] m_pf_degree        [2];
+  logic [63:0] m_pf_cnt           [2] [PF_COUNTERS];
 
   int          cycle;
   int          n_reads;
   int          n_checked_counters;
   bit          events_on;
   bit          errors_on;
+  bit          pf_counts_on;
+  bit          pf_counts_max;
   bit          exp_read;
   logic [63:0] exp_data;
 
@@ -118,6 +137,28 @@ module tb_csr;
     m_floor  = 4'd4;
     m_status = 2'b00;
     for (int t = 0; t < 2; t++) for (int c = 0; c < COUNTERS; c++) m_cnt[t][c] = '0;
+    m_pf_en     = '{1'b0, 1'b0};
+    m_pf_degree = '{4'd4, 4'd4};
+    for (int t = 0; t < 2; t++) for (int c = 0; c < PF_COUNTERS; c++) m_pf_cnt[t][c] = '0;
+  endfunction
+
+  function automatic logic [3:0] degree_clamp(logic [3:0] value);
+    if (value == 0) return 4'd1;
+    if (value > 8) return 4'd8;
+    return value;
+  endfunction
+
+  function automatic logic [63:0] pf_ctrl_value();
+    return {48'h0, m_pf_degree[1], 3'b000, m_pf_en[1], m_pf_degree[0], 3'b000, m_pf_en[0]};
+  endfunction
+
+  // Thread and index of a prefetch counter at this offset, or -1
+  function automatic int pf_counter_at(logic [11:0] addr, output int t);
+    for (t = 0; t < 2; t++)
+      for (int c = 0; c < PF_COUNTERS; c++)
+        if (addr == (t == 0 ? A_PF_CNT_T0 : A_PF_CNT_T1) + 12'(8 * c)) return c;
+    t = 0;
+    return -1;
   endfunction
 
   function automatic logic [63:0] occ_value(int t, int c);
@@ -136,6 +177,9 @@ module tb_csr;
     if (addr == A_WAY_MASK_T1) return 64'(m_mask[1]);
     if (addr == A_MSHR_FLOOR) return 64'(m_floor);
     if (addr == A_STATUS) return 64'(m_status);
+    if (addr == A_PF_CTRL) return pf_ctrl_value();
+    c = pf_counter_at(addr, t);
+    if (c >= 0) return m_pf_cnt[t][c];
     if (int'(addr) >= int'(A_CNT_T0) && int'(addr) < int'(A_CNT_T0) + 8 * COUNTERS && addr[2:0] == 0)
       t = 0;
     else if (int'(addr) >= int'(A_CNT_T1) && int'(addr) < int'(A_CNT_T1) + 8 * COUNTERS && addr[2:0] == 0)
@@ -166,7 +210,8 @@ module tb_csr;
 
     if (!rst_n) begin
       if (csr_ready) fail("csr_ready high in reset");
-      if (cycle > 0 && (way_mask_t0 != 8'hFF || way_mask_t1 != 8'hFF || mshr_floor != 4'd4 || status_error))
+      if (cycle > 0 && (way_mask_t0 != 8'hFF || way_mask_t1 != 8'hFF || mshr_floor != 4'd4 || status_error ||
+                        pf_enable != 2'b00 || pf_degree != 8'h44))
         fail("outputs not at reset values in reset");
       exp_read <= 1'b0;
       model_reset();
@@ -180,6 +225,8 @@ module tb_csr;
 
       if (way_mask_t0 != m_mask[0] || way_mask_t1 != m_mask[1]) fail("way mask outputs differ");
       if (mshr_floor != m_floor) fail("MSHR floor output differs");
+      if (pf_enable != {m_pf_en[1], m_pf_en[0]}) fail("pf_enable output differs");
+      if (pf_degree != {m_pf_degree[1], m_pf_degree[0]}) fail("pf_degree output differs");
       if (status_error != (m_status != 0)) fail("status_error differs");
 
       exp_read <= csr_valid && !csr_write;
@@ -193,8 +240,26 @@ module tb_csr;
           else m_cnt[t][c] = m_cnt[t][c] + 64'(inc[t][c]);
         end
       end
+      for (int t = 0; t < 2; t++) begin
+        int pf_inc[PF_COUNTERS];
+        int pf_t;
+        pf_inc[0] = int'(pf_cnt_sent[t]);
+        pf_inc[1] = int'(pf_cnt_useful[2*t+:2]);
+        pf_inc[2] = int'(pf_cnt_drop[3*t+:3]);
+        for (int c = 0; c < PF_COUNTERS; c++) begin
+          if (csr_valid && csr_write && pf_counter_at(csr_addr, pf_t) == c && pf_t == t)
+            m_pf_cnt[t][c] = 64'(pf_inc[c]);
+          else m_pf_cnt[t][c] = m_pf_cnt[t][c] + 64'(pf_inc[c]);
+        end
+      end
       if (csr_valid && csr_write) begin
         case (csr_addr)
+          A_PF_CTRL: begin
+            m_pf_en[0] = csr_wdata[0];
+            m_pf_en[1] = csr_wdata[8];
+            m_pf_degree[0] = degree_clamp(csr_wdata[7:4]);
+            m_pf_degree[1] = degree_clamp(csr_wdata[15:12]);
+          end
           A_WAY_MASK_T0: m_mask[0] = (csr_wdata[7:0] == 0) ? 8'hFF : csr_wdata[7:0];
           A_WAY_MASK_T1: m_mask[1] = (csr_wdata[7:0] == 0) ? 8'hFF : csr_wdata[7:0];
           A_MSHR_FLOOR:  m_floor = (csr_wdata > 64'd8) ? 4'd8 : csr_wdata[3:0];
@@ -214,6 +279,15 @@ module tb_csr;
     disp_stall    <= events_on ? 2'($urandom) : 2'b00;
     amo_answer    <= events_on ? 2'($urandom) : 2'b00;
     sc_fail       <= events_on ? 2'($urandom) : 2'b00;
+    if (pf_counts_max) begin
+      pf_cnt_sent   <= 2'b11;
+      pf_cnt_useful <= {2'd2, 2'd2};
+      pf_cnt_drop   <= {3'd7, 3'd7};
+    end else begin
+      pf_cnt_sent   <= (events_on || pf_counts_on) ? 2'($urandom) : 2'b00;
+      pf_cnt_useful <= (events_on || pf_counts_on) ? {2'($urandom_range(2)), 2'($urandom_range(2))} : 4'b0000;
+      pf_cnt_drop   <= (events_on || pf_counts_on) ? 6'($urandom) : 6'b000000;
+    end
     lq_occ        <= 12'($urandom);
     sq_occ        <= 12'($urandom);
     csb_occ       <= 10'($urandom);
@@ -225,7 +299,11 @@ module tb_csr;
   end
 
   // BUS TASKS
+  // An access is presented at the falling edge. Presenting it in the cycle where the previous
+  // access lowers csr_valid leaves two assignments to one signal in one time step, and the
+  // simulator has been seen to keep the older one.
   task automatic bus_write(logic [11:0] addr, logic [63:0] data);
+    @(negedge clk);
     csr_valid <= 1'b1;
     csr_write <= 1'b1;
     csr_addr  <= addr;
@@ -235,6 +313,7 @@ module tb_csr;
   endtask
 
   task automatic bus_read(logic [11:0] addr, output logic [63:0] data);
+    @(negedge clk);
     csr_valid <= 1'b1;
     csr_write <= 1'b0;
     csr_addr  <= addr;
@@ -259,6 +338,8 @@ module tb_csr;
     n_reads   = 0;
     events_on = 0;
     errors_on = 0;
+    pf_counts_on = 0;
+    pf_counts_max = 0;
     csr_valid = 0;
     csr_write = 0;
     csr_addr  = '0;
@@ -288,6 +369,11 @@ module tb_csr;
       expect_read(A_CNT_T0 + 12'(8 * c), 64'd0);
       expect_read(A_CNT_T1 + 12'(8 * c), 64'd0);
     end
+    expect_read(A_PF_CTRL, 64'h4040);
+    for (int c = 0; c < PF_COUNTERS; c++) begin
+      expect_read(A_PF_CNT_T0 + 12'(8 * c), 64'd0);
+      expect_read(A_PF_CNT_T1 + 12'(8 * c), 64'd0);
+    end
 
     // Way masks and the zero rule
     bus_write(A_WAY_MASK_T1, 64'h0F);
@@ -313,6 +399,77 @@ module tb_csr;
     bus_write(A_MSHR_FLOOR, 64'h8000_0000_0000_0003);
     expect_read(A_MSHR_FLOOR, 64'd8);
 
+    // PF_CTRL fields and the DEGREE clamp, for every DEGREE value of each thread
+    for (int v = 0; v < 16; v++) begin
+      logic [3:0] stored;
+      stored = (v == 0) ? 4'd1 : (v > 8) ? 4'd8 : 4'(v);
+      bus_write(A_PF_CTRL, {48'h0, 4'h4, 4'h0, 4'(v), 4'h1});
+      expect_read(A_PF_CTRL, {48'h0, 4'h4, 4'h0, stored, 4'h1});
+      bus_write(A_PF_CTRL, {48'h0, 4'(v), 4'h1, 4'h2, 4'h0});
+      expect_read(A_PF_CTRL, {48'h0, stored, 4'h1, 4'h2, 4'h0});
+    end
+    bus_write(A_PF_CTRL, 64'hFFFF_FFFF_FFFF_FFFF);
+    expect_read(A_PF_CTRL, 64'h8181);
+    bus_write(A_PF_CTRL, 64'hFFFF_FFFF_FFFF_0E0E);
+    expect_read(A_PF_CTRL, 64'h1010);
+    if (pf_enable != 2'b00 || pf_degree != 8'h11) fail("PF_CTRL outputs after a write of 0x0E0E");
+
+    // PF_CTRL outputs change in the cycle after the write
+    @(negedge clk);
+    csr_valid = 1'b1;
+    csr_write = 1'b1;
+    csr_addr  = A_PF_CTRL;
+    csr_wdata = 64'h7031;
+    @(posedge clk);
+    #1;
+    csr_valid = 1'b0;
+    if (pf_enable != 2'b01 || pf_degree != 8'h73) fail("PF_CTRL write did not apply in the next cycle");
+    bus_write(A_PF_CTRL, 64'h4040);
+    expect_read(A_PF_CTRL, 64'h4040);
+
+    // Prefetch counters at random and at the largest increments, then a clear
+    @(negedge clk);
+    pf_counts_on = 1;
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    pf_counts_max = 1;
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    pf_counts_max = 0;
+    pf_counts_on = 0;
+    repeat (3) @(posedge clk);
+    for (int t = 0; t < 2; t++)
+      for (int c = 0; c < PF_COUNTERS; c++) begin
+        logic [63:0] counted;
+        counted = m_pf_cnt[t][c];
+        if (counted == 0) fail("prefetch counter did not count");
+        expect_read((t == 0 ? A_PF_CNT_T0 : A_PF_CNT_T1) + 12'(8 * c), counted);
+        bus_write((t == 0 ? A_PF_CNT_T0 : A_PF_CNT_T1) + 12'(8 * c), 64'h1234);
+        expect_read((t == 0 ? A_PF_CNT_T0 : A_PF_CNT_T1) + 12'(8 * c), 64'd0);
+      end
+
+    // Wrap, from a value loaded into the counter flops while no event is pending
+    for (int t = 0; t < 2; t++)
+      for (int c = 0; c < PF_COUNTERS; c++) begin
+        @(negedge clk);
+        dut.pf_cnt_q[(3*t+c)*64+:64] = 64'hFFFF_FFFF_FFFF_FFFC;
+        m_pf_cnt[t][c] = 64'hFFFF_FFFF_FFFF_FFFC;
+      end
+    @(negedge clk);
+    pf_counts_on = 1;
+    pf_counts_max = 1;
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    pf_counts_on = 0;
+    pf_counts_max = 0;
+    repeat (3) @(posedge clk);
+    for (int t = 0; t < 2; t++)
+      for (int c = 0; c < PF_COUNTERS; c++) begin
+        if (m_pf_cnt[t][c] >= 64'hFFFF_FFFF_FFFF_FFFC) fail("counter not taken past its wrap");
+        expect_read((t == 0 ? A_PF_CNT_T0 : A_PF_CNT_T1) + 12'(8 * c), m_pf_cnt[t][c]);
+        bus_write((t == 0 ? A_PF_CNT_T0 : A_PF_CNT_T1) + 12'(8 * c), 64'h0);
+      end
+
     // STATUS RW1C
     @(negedge clk);
     err_protocol = 1'b1;
@@ -330,7 +487,8 @@ module tb_csr;
     if (status_error) fail("status_error high after clear");
 
     // Unknown addresses
-    addr_list = '{12'h004, 12'h020, 12'h0F8, 12'h101, 12'h160, 12'h178, 12'h1F8, 12'h200, 12'hFF8};
+    addr_list = '{12'h004, 12'h021, 12'h028, 12'h0F8, 12'h101, 12'h160, 12'h178, 12'h1F8, 12'h201,
+                  12'h218, 12'h238, 12'h240, 12'h2A0, 12'hFF8};
     foreach (addr_list[i]) expect_read(addr_list[i], 64'd0);
 
     // Random traffic against the model
@@ -341,11 +499,13 @@ module tb_csr;
       logic [11:0] a;
       kind = $urandom_range(99);
       case ($urandom_range(
-          5
+          8
       ))
         0: a = 12'(8 * $urandom_range(4));
         1, 2: a = A_CNT_T0 + 12'(8 * $urandom_range(COUNTERS));
         3, 4: a = A_CNT_T1 + 12'(8 * $urandom_range(COUNTERS));
+        5: a = A_PF_CTRL;
+        6, 7: a = A_PF_CNT_T0 + 12'(8 * $urandom_range(7));
         default: a = 12'($urandom);
       endcase
       csr_valid <= ($urandom_range(99) < 80);
