@@ -704,10 +704,11 @@ Stride prefetcher (specified, not yet in the RTL)
 -------------------------------------------------
 
 This section specifies a stride prefetcher for a later version of the block. The RTL
-does not contain it yet. Until it does, the offsets of PF_CTRL and of the prefetch
-counters are unused offsets, and the other sections describe the block completely. Once
-it is added, the other sections still hold, and with both enable bits of PF_CTRL clear
-(their reset value) the block behaves exactly as they say.
+holds its registers (PF_CTRL and the prefetch counters) but not yet the prefetcher
+itself. Until it does, the prefetch counters stay at zero, and the other sections
+describe the block completely. Once it is added, the other sections still hold, and with
+both enable bits of PF_CTRL clear (their reset value) the block behaves exactly as they
+say.
 
 Each thread has its own prefetcher, trained only by the thread's own loads. It follows
 strides in lines within a 4 KiB physical page and asks for lines ahead of the loads, at
