@@ -16,3 +16,5 @@ dv/checkers/lw_evict_checker.sv
 dv/checkers/lw_lsq_checker.sv
 dv/checkers/lw_mshr_checker.sv
 dv/checkers/lw_pipe_checker.sv
+dv/checkers/lw_pf_checker.sv
+dv/checkers/lw_pf_port_checker.sv
