@@ -994,11 +994,14 @@ module tb_top;
   `include "tb_tests_mutants.svh"
   `include "tb_tests_link.svh"
   `include "tb_tests_grant.svh"
+  `include "tb_tests_pf.svh"
 
   // TEST SELECTION
   initial begin
     int seed;
     bit found;
+    bit pf_given;
+    longint unsigned pf_ctrl;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test= given");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -1017,11 +1020,20 @@ module tb_top;
     void'($value$plusargs("trace_pa=%h", core.trace_pa));
     objects_ready = 1;
     reset_block(6);
-    run_order_test(test_name, found);
+    pf_watch();
+    // +pf=<PF_CTRL> runs any test with the prefetchers set up before its traffic
+    pf_given = $value$plusargs("pf=%h", pf_ctrl);
+    if (pf_given) begin
+      pf_write(pf_ctrl, test_name);
+      $display("%s: PF_CTRL written %h before the test", test_name, pf_ctrl);
+    end
+    run_pf_test(test_name, found);
+    if (!found) run_order_test(test_name, found);
     if (!found) run_mutant_test(test_name, found);
     if (!found) run_link_test(test_name, found);
     if (!found) run_grant_test(test_name, found);
     if (!found) run_test(test_name);
+    if (pf_given) pf_report(test_name);
     $display("PASS %s", test_name);
     $finish;
   end
