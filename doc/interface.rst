@@ -700,15 +700,12 @@ with the block. In the first cycle after the release every ready is high again
 (``disp_ld_ready``, ``iss_ld_ready`` and the others), and a transfer in that cycle is
 taken. Inputs without a ready (flush, commit valid) must be low until then.
 
-Stride prefetcher (specified, not yet in the RTL)
--------------------------------------------------
+Stride prefetcher
+-----------------
 
-This section specifies a stride prefetcher for a later version of the block. The RTL
-holds its registers (PF_CTRL and the prefetch counters) but not yet the prefetcher
-itself. Until it does, the prefetch counters stay at zero, and the other sections
-describe the block completely. Once it is added, the other sections still hold, and with
-both enable bits of PF_CTRL clear (their reset value) the block behaves exactly as they
-say.
+The block holds a stride prefetcher, off after reset. The other sections still hold with
+it, and with both enable bits of PF_CTRL clear (their reset value) the block behaves
+exactly as they say.
 
 Each thread has its own prefetcher, trained only by the thread's own loads. It follows
 strides in lines within a 4 KiB physical page and asks for lines ahead of the loads, at
