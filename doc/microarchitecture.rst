@@ -311,6 +311,47 @@ The install writes all 8 banks through background client 0, then the tag and sta
 one cycle through ``inst_*``, and touches the PLRU. GrantAck goes out through
 ``gack_*`` once the install is done and every target is answered, cancelled or done.
 
+Prefetch MSHRs
+~~~~~~~~~~~~~~
+
+A prefetch request asks for an MSHR on ``pf_req_*`` and is answered on ``pf_req_grant``
+in the same cycle. It comes last in the allocation order, after both pipes and the
+store-miss port, and shares the store-miss port's line search and free-slot pick. It is
+never granted in a cycle with ``sm_req_valid``, for a line that an MSHR or fill buffer
+holds or that a pipe allocates in that cycle, or against the Prefetch rule of the
+interface specification (section MSHR accounting). A request that is not granted is
+dropped by the requester.
+
+================ === ========== =================================================================
+Port             Dir Width      Meaning
+================ === ========== =================================================================
+pf_req_valid     in  1          a checked prefetch request, from flops
+pf_req_thread    in  1          its thread
+pf_req_line      in  LINE_W     its physical line
+pf_req_grant     out 1          an MSHR is allocated for it in this cycle
+pf_sent          out 2          per thread, the acquire of a prefetch MSHR is taken in this cycle
+trn_valid_s3     out 2          per pipe, a training event in S3
+trn_useful_s3    out 2          per pipe, the event is the first use of a prefetched line
+inst_pf          out 1          with ``inst_valid``, the array marks the installed line prefetched
+================ === ========== =================================================================
+
+A prefetch MSHR is a GetS with no target. It takes its victim, acquires, installs and
+sends GrantAck as a load miss does. GrantAck waits for the install and for every
+target, so a load that merges into it at any point is answered. Each MSHR keeps a
+prefetch flag from its allocation until it frees, and its fill buffer takes the flag
+over. The floor counts only MSHRs without the flag, while the cap, the fair-share limit
+and ``occ`` count all of a thread's MSHRs. A demand miss opens its thread's fair-share
+window only when it is refused while the thread holds fewer than its cap.
+
+A training event is raised in S3 when a pipe's load allocates an MSHR (not useful), or
+when it is the first demand load to merge into a prefetch MSHR or its fill buffer, or to
+be answered data from that fill buffer, before the install (useful). A used flag beside
+the prefetch flag allows one useful event per prefetch MSHR, and pipe 0 takes it when
+both pipes use the line in one cycle. The install sets ``inst_pf`` when no demand load
+has used the line, including a load in the install cycle itself. From the install on,
+the array's mark stands for the line, so a fill buffer read after the install raises no
+event.
+
 Store misses
 ------------
 

@@ -1616,6 +1616,21 @@ of 60,000 cycles. It fails when any of its 36 cover counters is zero. A copy of 
 whose model issues from the highest entry instead of the lowest failed, first in the
 sequence with two events on two pages.
 
+The MSHR side of the prefetcher is exercised by ``tb_mshr`` and ``tb_mshr_small``. Their
+model follows the interface specification (section MSHR accounting) and is compared
+every cycle with the grant, the fair-share windows, the training events, ``pf_sent`` and
+``inst_pf``. Directed phases cover a lone prefetch (installed, marked and acknowledged
+with no target), a demand merge into a prefetch (one useful event), a first use at four
+delays around the install (one of them in the install cycle), loads on both pipes in the
+cycle of a prefetch's last beat, and refusals for a line held by an MSHR, by a fill
+buffer or by a pipe's allocation in the same cycle, beside a store miss, at the floor
+reserves, at the cap and by the fair-share window alone. They also check that neither a
+refused prefetch nor a demand miss refused at its cap opens a window. Three random runs
+of 4,000 cycles add prefetch requests to the mixed traffic. The bench fails when a
+directed case is not reached. ``lw_mshr_checker`` adds ``a_floor_reserves_free`` (the free
+MSHRs cover both floor reserves in every cycle until MSHR_FLOOR is written),
+``a_prefetch_gets_only`` and ``a_prefetch_grant_alone``.
+
 ============================ ===================================================================
 Test                         Scenario and the check that judges it
 ============================ ===================================================================

@@ -820,6 +820,7 @@ module tb_mshr;
   logic [2:0] touch_exp_way;
   bit l2_inject[2];
   longint inject_line;
+  bit     inject_beat;  // the beat still missing when the loads arrive
 
   function automatic bit missable(longint line, longint at);
     int set;
@@ -1213,6 +1214,7 @@ module tb_mshr;
         if (l2_beat == 1 && inject_line == -2 && l2_cur.op == ACQ_GETS) begin
           l2_inject   = '{1, 1};
           inject_line = line;
+          inject_beat = !crit;
         end
       end
     end
@@ -1239,7 +1241,7 @@ module tb_mshr;
         end else void'(dq[p].pop_front());
       end else if (l2_inject[p]) begin
         automatic int sz = 3;
-        automatic longint pa = (inject_line << 6) | longint'($urandom_range(3) * 8);
+        automatic longint pa = (inject_line << 6) | longint'(inject_beat) << 5 | longint'($urandom_range(3) * 8);
         if (missable(inject_line, cycle + 1)) drive_request(p, 1'(p), pa, sz, 1'b0, 1'b1, sent);
       end else if ($urandom_range(99) < load_pct) begin
         random_request(p);
@@ -1655,6 +1657,7 @@ module tb_mshr;
     if (cov_pf_install_use == 0) fail("first use of a prefetch in its install cycle not reached");
 
     // loads on both pipes in the cycle of a prefetch's final beat
+    base_cov = cov_last_beat;
     for (int r = 0; r < 4; r++) begin
       inject_line = -2;
       l = (64'h8300_0000 >> 6) + r * 3;
@@ -1663,6 +1666,7 @@ module tb_mshr;
     end
     drain("last-beat merge into a prefetch");
     inject_line = -1;
+    if (cov_last_beat == base_cov) fail("merge in a prefetch's final-beat cycle not reached");
 
     // prefetch refusals: a line in an MSHR, in a fill buffer, allocated by a pipe, a store miss
     reset_knobs();
