@@ -1631,6 +1631,17 @@ directed case is not reached. ``lw_mshr_checker`` adds ``a_floor_reserves_free``
 MSHRs cover both floor reserves in every cycle until MSHR_FLOOR is written),
 ``a_prefetch_gets_only`` and ``a_prefetch_grant_alone``.
 
+Three deliberate test bugs, each applied to a copy of ``rtl/mshr`` and never to the
+product, were run in ``tb_mshr`` and each made it fail:
+
+=================================================== =============================================
+Deliberate test bug                                 Failure seen
+=================================================== =============================================
+``inst_pf`` ignores a use in the install cycle      ``inst_pf`` 1 for a line already used
+prefetch grant ignores the other thread's window    grant against the reference's window refusal
+every demand refusal opens the window (cap too)     fair-share windows differ from the reference
+=================================================== =============================================
+
 ============================ ===================================================================
 Test                         Scenario and the check that judges it
 ============================ ===================================================================
