@@ -201,11 +201,6 @@ module lw_top #(
   wire [2:0]                       tlb_thread_s1;
   wire [191:0]                     tlb_base_s1 = {st_iss_base, iss_ld_base};
   wire [35:0]                      tlb_offset_s1 = {st_iss_offset, iss_ld_offset};
-  // The DTLB takes base and offset straight from the issue ports and never forms the full
-  // address in S1, so the pipes' own sums are left unread here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [191:0]                     tlb_va_s1;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [2:0]                       tlb_hit_s2;
   wire [3*PA_W-1:0]                tlb_pa_s2;
   wire [2:0]                       tlb_exc_s2;
@@ -511,8 +506,8 @@ module lw_top #(
       .st_iss_valid         (st_iss_valid),
       .st_iss_thread        (st_iss_thread),
       .st_iss_sq_idx        (st_iss_sq_idx),
-      .st_iss_base          (st_iss_base),
-      .st_iss_offset        (st_iss_offset),
+      .st_iss_base          (st_iss_base[5:0]),
+      .st_iss_offset        (st_iss_offset[5:0]),
       .st_iss_data          (st_iss_data),
       .st_iss_ready         (st_iss_ready),
       .st_rsp_valid         (st_rsp_valid),
@@ -561,7 +556,6 @@ module lw_top #(
       .late_sq_idx          (late_sq_idx),
       .st_tlb_req_s1        (tlb_req_s1[2]),
       .st_tlb_thread_s1     (tlb_thread_s1[2]),
-      .st_tlb_va_s1         (tlb_va_s1[128+:64]),
       .st_tlb_write_s1      (tlb_write_s1),
       .st_tlb_hit_s2        (tlb_hit_s2[2]),
       .st_tlb_pa_s2         (tlb_pa_s2[2*PA_W+:PA_W]),
@@ -607,7 +601,7 @@ module lw_top #(
       .iss_valid         (iss_ld_valid[0]),
       .iss_thread        (iss_ld_thread[0]),
       .iss_lq_idx        (iss_ld_lq_idx[0+:LQ_IDX_W]),
-      .iss_base          (iss_ld_base[0+:64]),
+      .iss_base          (iss_ld_base[0+:12]),
       .iss_offset        (iss_ld_offset[0+:12]),
       .iss_ready         (iss_ld_ready[0]),
       .rsp_valid         (ld_rsp_valid[0]),
@@ -628,7 +622,6 @@ module lw_top #(
       .lq_rd_signed_s1   (lsq_rd_signed_s1[0]),
       .tlb_req_s1        (tlb_req_s1[0]),
       .tlb_thread_s1     (tlb_thread_s1[0]),
-      .tlb_va_s1         (tlb_va_s1[0+:64]),
       .tlb_hit_s2        (tlb_hit_s2[0]),
       .tlb_pa_s2         (tlb_pa_s2[0+:PA_W]),
       .tlb_exc_s2        (tlb_exc_s2[0]),
@@ -690,7 +683,7 @@ module lw_top #(
       .iss_valid         (iss_ld_valid[1]),
       .iss_thread        (iss_ld_thread[1]),
       .iss_lq_idx        (iss_ld_lq_idx[LQ_IDX_W+:LQ_IDX_W]),
-      .iss_base          (iss_ld_base[64+:64]),
+      .iss_base          (iss_ld_base[64+:12]),
       .iss_offset        (iss_ld_offset[12+:12]),
       .iss_ready         (iss_ld_ready[1]),
       .rsp_valid         (ld_rsp_valid[1]),
@@ -711,7 +704,6 @@ module lw_top #(
       .lq_rd_signed_s1   (lsq_rd_signed_s1[1]),
       .tlb_req_s1        (tlb_req_s1[1]),
       .tlb_thread_s1     (tlb_thread_s1[1]),
-      .tlb_va_s1         (tlb_va_s1[64+:64]),
       .tlb_hit_s2        (tlb_hit_s2[1]),
       .tlb_pa_s2         (tlb_pa_s2[PA_W+:PA_W]),
       .tlb_exc_s2        (tlb_exc_s2[1]),

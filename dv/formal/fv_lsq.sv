@@ -21,8 +21,8 @@ module fv_lsq #(
     input logic st_iss_valid,
     input logic st_iss_thread,
     input logic [SQ_IDX_W-1:0] st_iss_sq_idx,
-    input logic [63:0] st_iss_base,
-    input logic [11:0] st_iss_offset,
+    input logic [5:0] st_iss_base,
+    input logic [5:0] st_iss_offset,
     input logic [63:0] st_iss_data,
     input logic [1:0] cmt_ld_valid,
     input logic [1:0] cmt_ld_thread,
@@ -129,7 +129,6 @@ module fv_lsq #(
   logic [1:0] pipe_order_replay_s3;
   logic st_tlb_req_s1;
   logic st_tlb_thread_s1;
-  logic [63:0] st_tlb_va_s1;
   logic st_tlb_write_s1;
   logic csb_cmt_valid;
   logic csb_cmt_thread;

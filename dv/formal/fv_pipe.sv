@@ -10,7 +10,7 @@ module fv_pipe #(
     input logic iss_valid,
     input logic iss_thread,
     input logic [LQ_IDX_W-1:0] iss_lq_idx,
-    input logic [63:0] iss_base,
+    input logic [11:0] iss_base,
     input logic [11:0] iss_offset,
     input logic flush_valid,
     input logic flush_thread,
@@ -62,7 +62,6 @@ module fv_pipe #(
   logic [LQ_IDX_W-1:0] lq_rd_idx_s1;
   logic tlb_req_s1;
   logic tlb_thread_s1;
-  logic [63:0] tlb_va_s1;
   logic tag_rd_s1;
   logic [SET_W-1:0] tag_set_s1;
   logic bank_req_s2;

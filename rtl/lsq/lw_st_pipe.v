@@ -12,8 +12,8 @@ module lw_st_pipe #(
     input  wire                st_iss_valid,
     input  wire                st_iss_thread,
     input  wire [SQ_IDX_W-1:0] st_iss_sq_idx,
-    input  wire [        63:0] st_iss_base,
-    input  wire [        11:0] st_iss_offset,
+    input  wire [         5:0] st_iss_base,
+    input  wire [         5:0] st_iss_offset,
     input  wire [        63:0] st_iss_data,
     output wire                st_iss_ready,
 
@@ -29,7 +29,6 @@ module lw_st_pipe #(
     // TRANSLATION
     output wire            st_tlb_req_s1,
     output wire            st_tlb_thread_s1,
-    output wire [    63:0] st_tlb_va_s1,
     output wire            st_tlb_write_s1,
     input  wire            st_tlb_hit_s2,
     input  wire [PA_W-1:0] st_tlb_pa_s2,
@@ -96,7 +95,7 @@ module lw_st_pipe #(
   assign st_tlb_req_s1 = s1_ok;
   assign st_tlb_thread_s1 = st_iss_thread;
   assign st_tlb_write_s1 = sq_rd_op != LW_SOP_LR;
-  assign st_tlb_va_s1     = st_iss_base + {{(64 - LW_IMM_W) {st_iss_offset[LW_IMM_W-1]}}, st_iss_offset};
+  wire [5:0] s1_offset = st_iss_base + st_iss_offset;
 
   // S2 REGISTERS
   reg                s2_valid;
@@ -122,7 +121,7 @@ module lw_st_pipe #(
     s2_atomic  <= sq_rd_op != LW_SOP_STORE;
     s2_op      <= sq_rd_op;
     s2_size    <= sq_rd_size;
-    s2_offset  <= st_tlb_va_s1[5:0];
+    s2_offset  <= s1_offset;
     s2_data    <= st_iss_data;
     s2_lq_snap <= sq_rd_lq_snap;
   end

@@ -17,7 +17,7 @@ module lw_load_pipe #(
     input  wire                iss_valid,
     input  wire                iss_thread,
     input  wire [LQ_IDX_W-1:0] iss_lq_idx,
-    input  wire [        63:0] iss_base,
+    input  wire [        11:0] iss_base,
     input  wire [        11:0] iss_offset,
     output wire                iss_ready,
 
@@ -46,7 +46,6 @@ module lw_load_pipe #(
     // TRANSLATION
     output wire            tlb_req_s1,
     output wire            tlb_thread_s1,
-    output wire [    63:0] tlb_va_s1,
     input  wire            tlb_hit_s2,
     input  wire [PA_W-1:0] tlb_pa_s2,
     input  wire            tlb_exc_s2,
@@ -159,7 +158,7 @@ module lw_load_pipe #(
   endfunction
 
   // S1 signals
-  wire    [        63:0] va_s1;
+  wire    [        11:0] va_s1;
   wire                   live_s1;
   /* verilator lint_off UNUSEDSIGNAL */  // only the bank and carry bits of the last byte are used
   wire    [         6:0] last_s1;
@@ -241,7 +240,7 @@ module lw_load_pipe #(
 
   // S1 ADDRESS AND CHECKS
   assign iss_ready = rst_n & ~port_busy;
-  assign va_s1 = iss_base + {{52{iss_offset[11]}}, iss_offset};
+  assign va_s1 = iss_base + iss_offset;
   assign lq_rd_thread_s1 = iss_thread;
   assign lq_rd_idx_s1 = iss_lq_idx;
   assign live_s1 = iss_valid & iss_ready & lq_rd_valid_s1;
@@ -254,7 +253,6 @@ module lw_load_pipe #(
 
   assign tlb_req_s1 = live_s1;
   assign tlb_thread_s1 = iss_thread;
-  assign tlb_va_s1 = va_s1;
   assign tag_rd_s1 = live_s1;
   assign tag_set_s1 = va_s1[6+:SET_W];
 

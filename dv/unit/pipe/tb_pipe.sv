@@ -44,7 +44,6 @@ module tb_pipe;
   logic [           1:0] lq_rd_signed_s1;
   logic [           1:0] tlb_req_s1;
   logic [           1:0] tlb_thread_s1;
-  logic [         127:0] tlb_va_s1;
   logic [           1:0] tlb_hit_s2;
   logic [    2*PA_W-1:0] tlb_pa_s2;
   logic [           1:0] tlb_exc_s2;
@@ -116,7 +115,7 @@ module tb_pipe;
         .iss_valid       (iss_valid[p]),
         .iss_thread      (iss_thread[p]),
         .iss_lq_idx      (iss_lq_idx[p*LQ_IDX_W+:LQ_IDX_W]),
-        .iss_base        (iss_base[64*p+:64]),
+        .iss_base        (iss_base[64*p+:12]),
         .iss_offset      (iss_offset[12*p+:12]),
         .iss_ready       (iss_ready[p]),
         .rsp_valid       (rsp_valid[p]),
@@ -137,7 +136,6 @@ module tb_pipe;
         .lq_rd_signed_s1 (lq_rd_signed_s1[p]),
         .tlb_req_s1      (tlb_req_s1[p]),
         .tlb_thread_s1   (tlb_thread_s1[p]),
-        .tlb_va_s1       (tlb_va_s1[64*p+:64]),
         .tlb_hit_s2      (tlb_hit_s2[p]),
         .tlb_pa_s2       (tlb_pa_s2[p*PA_W+:PA_W]),
         .tlb_exc_s2      (tlb_exc_s2[p]),
@@ -272,10 +270,13 @@ module tb_pipe;
   end
 
   // DTLB STAND-IN: identity map, one missing page, one faulting page
+  // It forms the address from the issue ports, as the DTLB does.
   logic [63:0] tlb_va_q[2];
 
   always @(posedge clk) begin
-    for (int p = 0; p < 2; p++) if (tlb_req_s1[p]) tlb_va_q[p] <= tlb_va_s1[64*p+:64];
+    for (int p = 0; p < 2; p++)
+      if (tlb_req_s1[p])
+        tlb_va_q[p] <= iss_base[64*p+:64] + {{52{iss_offset[12*p+11]}}, iss_offset[12*p+:12]};
   end
 
   always_comb begin
