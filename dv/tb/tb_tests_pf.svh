@@ -209,14 +209,14 @@ task automatic t_pf_dense_stream();
   real off_rate, on_rate;
   int off_gets, off_free, on_gets, on_free;
   longint unsigned s0, u0, d0, s1, u1, d1;
-  pf_stream_run(priv_base(0) + 64'h100_0000, 1024, 1, 8, "pf_dense_stream off", off_rate, off_gets, off_free);
+  pf_stream_run(priv_base(0) + 64'h20_0000, 1024, 1, 8, "pf_dense_stream off", off_rate, off_gets, off_free);
   $display("pf_dense_stream: %0.3f loads/cycle with the prefetcher off, %0d GetS", off_rate, off_gets);
   if (off_free != 0) $fatal(1, "pf_dense_stream: %0d GetS with no load waiting while both enables were clear", off_free);
   pf_counters(0, s0, u0, d0);
   if (s0 != 0 || u0 != 0 || d0 != 0)
     $fatal(1, "pf_dense_stream: thread 0 counters read sent %0d, useful %0d, dropped %0d with the prefetcher off", s0, u0, d0);
   pf_write(64'h8181, "pf_dense_stream");
-  pf_stream_run(priv_base(0) + 64'h110_0000, 1024, 1, 8, "pf_dense_stream on", on_rate, on_gets, on_free);
+  pf_stream_run(priv_base(0) + 64'h30_0000, 1024, 1, 8, "pf_dense_stream on", on_rate, on_gets, on_free);
   pf_counters(0, s1, u1, d1);
   pf_thread1_silent("pf_dense_stream");
   $display("pf_dense_stream: %0.3f loads/cycle with the prefetcher off, %0.3f on at DEGREE 8, ratio %0.2f (target at least 1.5)",
@@ -234,7 +234,7 @@ task automatic t_pf_negative_stride();
   int gets, free_gets;
   longint unsigned s, u, d;
   pf_write(64'h4061, "pf_negative_stride");
-  pf_stream_run(priv_base(0) + 64'h120_0000, 1024, -1, 6, "pf_negative_stride", rate, gets, free_gets);
+  pf_stream_run(priv_base(0) + 64'h40_0000, 1024, -1, 6, "pf_negative_stride", rate, gets, free_gets);
   pf_counters(0, s, u, d);
   pf_thread1_silent("pf_negative_stride");
   $display("pf_negative_stride: %0.3f loads/cycle at DEGREE 6, %0d GetS of which %0d with no load waiting, sent %0d, useful %0d, dropped %0d",
@@ -258,9 +258,9 @@ task automatic t_pf_victim_same_cycle();
     tb_op train[4];
     tb_op ly, lx;
     int c0, first, rel0, t3;
-    page = priv_base(0) + 64'h140_0000 + longint'(d + 34) * 4096;
+    page = priv_base(0) + 64'h50_0000 + longint'(d + 34) * 4096;
     x = page + 12 * 64;
-    y = priv_base(0) + 64'h160_0000 + longint'(d + 34) * 4096 + 12 * 64;
+    y = priv_base(0) + 64'h58_0000 + longint'(d + 34) * 4096 + 12 * 64;
     make_dirty(0, x + 8, 64'hD1D1_0000 + longint'(d + 34));
     rel0 = l2.rel_data_count.exists(line_of(x)) ? l2.rel_data_count[line_of(x)] : 0;
     first = pf_get_line.size();
@@ -310,7 +310,7 @@ task automatic t_pf_merge_install();
       longint unsigned page, p, off;
       tb_op b;
       int first, release_at, g, s3, start;
-      page = priv_base(0) + 64'h180_0000 + longint'(round * 8 + d + 3) * 4096;
+      page = priv_base(0) + 64'h60_0000 + longint'(round * 8 + d + 3) * 4096;
       p = page + 4 * 64;
       pf_counters(0, s0, u0, d0);
       first = pf_get_line.size();
@@ -367,7 +367,7 @@ task automatic t_pf_probe_cross(int op, string what);
     tb_probe pr;
     tb_op b;
     int first;
-    page = priv_base(0) + 64'h1A0_0000 + longint'(op) * 64'h10_0000 + longint'(k) * 4096;
+    page = priv_base(0) + 64'h68_0000 + longint'(op) * 64'h4_0000 + longint'(k) * 4096;
     p = page + 4 * 64;
     pf_counters(0, s0, u0, d0);
     first = pf_get_line.size();
@@ -419,7 +419,7 @@ task automatic t_pf_reserve_refusal();
   l2.latency = 48;
   l2.jitter = 0;
   core.backoff_max = 0;
-  for (int i = 0; i < 1500; i++) void'(ld(1, priv_base(1) + 64'h140_0000 + longint'(i) * 64, 3));
+  for (int i = 0; i < 1500; i++) void'(ld(1, priv_base(1) + 64'h70_0000 + longint'(i) * 64, 3));
   pf_t1_out_max = 0;
   watching = 1;
   fork
@@ -437,7 +437,7 @@ task automatic t_pf_reserve_refusal();
   for (int k = 0; k < 3; k++) begin
     pf_counters(0, s0, u0, d0);
     pf_t1_out_min = 100;
-    pf_train4(priv_base(0) + 64'h1C0_0000 + longint'(k) * 4096);
+    pf_train4(priv_base(0) + 64'h70_0000 + longint'(k) * 4096);
     wait_cycles(300);
     pf_counters(0, s1, u1, d1);
     $display("pf_reserve_refusal: burst %0d, thread 1 kept at least %0d acquires outstanding, thread 0 sent %0d and dropped %0d",
@@ -469,7 +469,7 @@ task automatic t_pf_enable_clear();
   pf_stream_what = "pf_enable_clear";
   pf_stream_on = 1;
   first = pf_get_line.size();
-  for (int i = 0; i < 400; i++) pf_stream.push_back(ld(0, priv_base(0) + 64'h1E0_0000 + longint'(i) * 16, 3));
+  for (int i = 0; i < 400; i++) pf_stream.push_back(ld(0, priv_base(0) + 64'h78_0000 + longint'(i) * 16, 3));
   start = cyc;
   while (pf_gets_since(first, 1) < 6) begin
     @(negedge clk);
@@ -523,7 +523,7 @@ task automatic t_pf_reset_mid();
   pf_write(64'h8181, "pf_reset_mid");
   first = pf_get_line.size();
   for (int t = 0; t < 2; t++)
-    for (int i = 0; i < 120; i++) void'(ld(t, priv_base(t) + 64'h200_0000 + longint'(i) * 64, 3));
+    for (int i = 0; i < 120; i++) void'(ld(t, priv_base(t) + 64'h7C_0000 + longint'(i) * 64, 3));
   start = cyc;
   while (1) begin
     int waiting;
@@ -538,7 +538,7 @@ task automatic t_pf_reset_mid();
   #3 rst_n = 1'b0;
   repeat (4) @(negedge clk);
   l2.latency = 24;
-  a = ld(0, priv_base(0) + 64'h210_0000, 3);
+  a = ld(0, priv_base(0) + 64'h7D_0000, 3);
   expv[0] = 64'h4040;
   for (int i = 1; i < 7; i++) expv[i] = 0;
   for (int i = 0; i < 7; i++) begin
@@ -570,7 +570,7 @@ task automatic t_pf_reset_mid();
   pf_write(64'h8181, "pf_reset_mid");
   first = pf_get_line.size();
   for (int t = 0; t < 2; t++)
-    for (int i = 0; i < 64; i++) void'(ld(t, priv_base(t) + 64'h220_0000 + longint'(i) * 64, 3));
+    for (int i = 0; i < 64; i++) void'(ld(t, priv_base(t) + 64'h7E_0000 + longint'(i) * 64, 3));
   wait_core_idle("stream after reset");
   wait_l2_quiet(64);
   $display("pf_reset_mid: %0d GetS after the reset, %0d with no load waiting", pf_gets_since(first, 0), pf_gets_since(first, 1));
