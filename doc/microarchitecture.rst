@@ -220,8 +220,8 @@ Tags and MESI state are flops with these ports.
 
 * Pipe reads: ``tag_rd_s1`` with ``tag_set_s1`` registers the 8-way row for S2. These
   reads see the state before any write of the same cycle.
-* Maintenance lookups, client 0 probe, client 1 drain and client 2 atomic: ``mnt_req``
-  with set and tag. One is granted a cycle (``mnt_gnt``, combinational), in that
+* Maintenance lookups, client 0 probe, client 1 drain, client 2 atomic and client 3
+  prefetch check: ``mnt_req`` with set and tag. One is granted a cycle (``mnt_gnt``, combinational), in that
   order. The result (hit, way, state) is registered and valid in the next cycle on
   ``mnt_rsp_*``. It reflects every tag and state write of the lookup cycle, so a victim
   chosen in the lookup cycle is seen as a miss.
@@ -231,6 +231,14 @@ Tags and MESI state are flops with these ports.
   ``inst`` (tag and state of an install or an Upgrade completion), ``stw[c]`` (state of
   one way, client 0 probe downgrade, client 1 drain E to M, client 2 atomic E to M).
   Units never write one way in one cycle through two ports.
+
+Each way also holds a prefetched mark in a flop, cleared by reset. Every install writes
+it from ``inst_pf``, and an invalidation, a state write to I or the first use clears it.
+A use comes from a load pipe on ``pfm_use_*``, and ``pfm_use_first`` is raised in the
+same cycle, combinationally, when the way's mark is set. When both pipes use one way in
+one cycle, only pipe 0 gets the first use. An install writes its mark over a use or an
+invalidation of the way in the same cycle, and a state write to I of the way is applied
+after the install.
 
 Each bank is two one-port 256x64 macros (ways 0 to 3 and ways 4 to 7) behind
 ``lw_sram_1p``. The arbiter grants each macro to one requester a cycle.
@@ -310,6 +318,47 @@ plus one cycle for each atomic answer that holds the port in that time.
 The install writes all 8 banks through background client 0, then the tag and state in
 one cycle through ``inst_*``, and touches the PLRU. GrantAck goes out through
 ``gack_*`` once the install is done and every target is answered, cancelled or done.
+
+Prefetch MSHRs
+~~~~~~~~~~~~~~
+
+A prefetch request asks for an MSHR on ``pf_req_*`` and is answered on ``pf_req_grant``
+in the same cycle. It comes last in the allocation order, after both pipes and the
+store-miss port, and shares the store-miss port's line search and free-slot pick. It is
+never granted in a cycle with ``sm_req_valid``, for a line that an MSHR or fill buffer
+holds or that a pipe allocates in that cycle, or against the Prefetch rule of the
+interface specification (section MSHR accounting). A request that is not granted is
+dropped by the requester.
+
+================ === ========== =================================================================
+Port             Dir Width      Meaning
+================ === ========== =================================================================
+pf_req_valid     in  1          a checked prefetch request, from flops
+pf_req_thread    in  1          its thread
+pf_req_line      in  LINE_W     its physical line
+pf_req_grant     out 1          an MSHR is allocated for it in this cycle
+pf_sent          out 2          per thread, the acquire of a prefetch MSHR is taken in this cycle
+trn_valid_s3     out 2          per pipe, a training event in S3
+trn_useful_s3    out 2          per pipe, the event is the first use of a prefetched line
+inst_pf          out 1          with ``inst_valid``, the array marks the installed line prefetched
+================ === ========== =================================================================
+
+A prefetch MSHR is a GetS with no target. It takes its victim, acquires, installs and
+sends GrantAck as a load miss does. GrantAck waits for the install and for every
+target, so a load that merges into it at any point is answered. Each MSHR keeps a
+prefetch flag from its allocation until it frees, and its fill buffer takes the flag
+over. The floor counts only MSHRs without the flag, while the cap, the fair-share limit
+and ``occ`` count all of a thread's MSHRs. A demand miss opens its thread's fair-share
+window only when it is refused while the thread holds fewer than its cap.
+
+A training event is raised in S3 when a pipe's load allocates an MSHR (not useful), or
+when it is the first demand load to merge into a prefetch MSHR or its fill buffer, or to
+be answered data from that fill buffer, before the install (useful). A used flag beside
+the prefetch flag allows one useful event per prefetch MSHR, and pipe 0 takes it when
+both pipes use the line in one cycle. The install sets ``inst_pf`` when no demand load
+has used the line, including a load in the install cycle itself. From the install on,
+the array's mark stands for the line, so a fill buffer read after the install raises no
+event.
 
 Store misses
 ------------
@@ -495,7 +544,8 @@ through ``inv_*``. A dirty (M) victim takes a write-back buffer entry, whose dat
 read out through background client 2. A thread is guaranteed ``min(MSHR_FLOOR, 4)`` entries and may hold at most
 ``WBB_THREAD_MAX``. Without an entry, ``vic_gnt`` stays low. Every eviction of a valid
 line notifies both LQs (source 0). The entry sends ReleaseData through ``rel_*`` and
-frees on ReleaseAck (``rack_*``).
+frees on ReleaseAck (``rack_*``). A valid line chosen as a victim is also given, in the
+cycle of the choice, on ``vic_line_valid`` and ``vic_line`` for the prefetch check.
 
 Coherence agent
 ---------------
@@ -709,3 +759,72 @@ issues nothing. ``cnt_drop`` counts all three kinds.
 offer, the thread other than the one last taken is offered (thread 0 first after
 reset). The offered request may change in a cycle where it is not taken. Reset empties
 the table, the queues and the event registers.
+
+Uses of prefetched lines
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load pipe reports a use of a line in the cache on ``pfm_use_valid`` in S3, with the
+set, way, thread and physical line. The load must be answered data read from the array:
+its tag hit, its banks were granted, the way is not locked, no older store forwards to
+it in whole or in part, it has no order replay, and the CSB supplies fewer than all of
+its bytes. A load that replays, that a flush kills in S3, or that takes all its bytes
+from the store queue or the CSB does not use the line. A load answered from a fill
+buffer is reported by the MSHR file instead. A flush that arrives once the load has
+left S3 does not undo the use, because the line has been read by then.
+
+Check pipeline
+~~~~~~~~~~~~~~
+
+``lw_pf_port`` holds ``lw_pf`` and the checks between its output and the MSHR allocator.
+A request moves through three stages, one cycle each, and a new one can enter in every
+cycle that the maintenance port grants. A request that fails a check is dropped and never
+retried.
+
+* Lookup. The offered request is requester 3 of the maintenance port, below the probe,
+  the drain and the atomics unit, and leaves its queue when granted. In the same cycle its
+  line is compared with every valid WBB entry and with the line that ``lw_evict`` chooses
+  as victim. The lookup already sees that victim's way as invalid, so only this compare
+  catches a dirty victim whose WBB entry is still being written.
+* Response. The array answers one cycle after the grant. A hit in any state drops the
+  request, and so does a match with a WBB entry, the victim or the install of this cycle.
+  The install is checked because the lookup read the cache before it.
+* Allocation. ``pf_req_thread`` and ``pf_req_line`` come from flops. ``pf_req_valid`` is
+  the stage's valid flop gated by the thread's enable and by the WBB and victim compare,
+  made again in this cycle. A request that ``lw_mshr`` does not grant in this cycle is
+  dropped. The allocator itself refuses a line held by an MSHR or a fill buffer.
+
+A request in the response or allocation stage is also dropped when its thread's enable
+is low. ``pf_cnt_drop`` is registered, with the queue's and the port's drops of the
+previous cycle, to keep the MSHR grant and the queue's drop logic off the counter adders.
+The dropped counter therefore trails a drop by one cycle.
+
+Each load pipe gives the port at most one training event a cycle. Either ``lw_mshr``
+raises ``trn_valid_s3`` (a miss that allocates, or the first use of a prefetch MSHR's line
+through a merge or its fill buffer), or the array raises ``pfm_use_first`` (the first hit
+on a line still marked prefetched). Every event except an allocating miss is a useful one.
+
+================ === ============ ===============================================
+Port             Dir Width        Meaning
+================ === ============ ===============================================
+trn_valid_s3     in  2            training event from ``lw_mshr``, pipe 0 low
+trn_useful_s3    in  2            the event is a first use
+trn_thread_s3    in  2            the pipe's S3 thread
+trn_line_s3      in  2*LINE_W     the pipe's S3 physical line
+pfm_use_first    in  2            first hit on a prefetched line, from the array
+pfm_use_thread   in  2            its thread, from the pipe
+pfm_use_line     in  2*LINE_W     its physical line, from the pipe
+mnt_*            --               maintenance requester 3 (request, set, tag, grant,
+                                  response valid and hit)
+wbb_valid        in  WBB_ENTRIES  valid WBB entries
+wbb_line         in  WBB*LINE_W   their lines
+vic_line_valid   in  1            ``lw_evict`` chooses a valid victim in this cycle
+vic_line         in  LINE_W       the victim's line
+inst_*           in  --           the array's install port (valid, set, tag)
+pf_req_*         --               request to ``lw_mshr`` (valid, thread, line, grant)
+pf_sent          in  2            prefetch acquires sent, per thread
+pf_cnt_*         out 2, 4, 6      sent, useful and dropped counts for ``lw_csr``
+================ === ============ ===============================================
+
+In ``lw_top`` the port is one instance beside ``lw_mshr``. It takes ``pf_enable`` and
+``pf_degree`` from ``lw_csr`` and returns the three counts to it. The top-level signals
+between the units carry the prefix ``pf_``.
