@@ -728,7 +728,11 @@ its tag hit, its banks were granted, the way is not locked, no older store forwa
 it in whole or in part, it has no order replay, and the CSB supplies fewer than all of
 its bytes. A load that replays, that a flush kills in S3, or that takes all its bytes
 from the store queue or the CSB does not use the line. A load answered from a fill
-buffer is reported by the MSHR file instead. A flush that arrives once the load has
+buffer before its line is installed is reported by the MSHR file instead. A load answered
+from a fill buffer after the install read the tags before it, so it saw a miss. The MSHR
+file passes that read to the array on ``pfm_fb_*`` as a use of the installed way, merged
+with the pipe's own use (a pipe has one load in S3), so the mark decides whether it is the
+first use. A flush that arrives once the load has
 left S3 does not undo the use, because the line has been read by then.
 
 Check pipeline

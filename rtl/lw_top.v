@@ -303,6 +303,9 @@ module lw_top #(
   wire [2*LINE_W-1:0]              pf_use_line;
   wire [1:0]                       pf_use_first;
   wire                             pf_inst;
+  wire [1:0]                       pf_fb_valid;
+  wire [2*SET_W-1:0]               pf_fb_set;
+  wire [5:0]                       pf_fb_way;
   wire                             pf_vic_line_valid;
   wire [LINE_W-1:0]                pf_vic_line;
   wire                             pf_req_valid;
@@ -878,6 +881,9 @@ module lw_top #(
       .inst_tag         (mshr_inst_tag),
       .inst_state       (mshr_inst_state),
       .inst_pf          (pf_inst),
+      .pfm_fb_valid     (pf_fb_valid),
+      .pfm_fb_set       (pf_fb_set),
+      .pfm_fb_way       (pf_fb_way),
       .pfm_use_valid    (pf_use_valid),
       .pfm_use_set      (pf_use_set),
       .pfm_use_way      (pf_use_way),
@@ -976,6 +982,9 @@ module lw_top #(
       .inst_tag          (mshr_inst_tag),
       .inst_state        (mshr_inst_state),
       .inst_pf           (pf_inst),
+      .pfm_fb_valid      (pf_fb_valid),
+      .pfm_fb_set        (pf_fb_set),
+      .pfm_fb_way        (pf_fb_way),
       .pf_req_valid      (pf_req_valid),
       .pf_req_thread     (pf_req_thread),
       .pf_req_line       (pf_req_line),

@@ -57,6 +57,9 @@ module lw_array #(
     input  wire [        1:0] pfm_use_valid,
     input  wire [2*SET_W-1:0] pfm_use_set,
     input  wire [        5:0] pfm_use_way,
+    input  wire [        1:0] pfm_fb_valid,
+    input  wire [2*SET_W-1:0] pfm_fb_set,
+    input  wire [        5:0] pfm_fb_way,
     output wire [        1:0] pfm_use_first,
 
     // BACKGROUND BANK TRAFFIC
@@ -93,6 +96,18 @@ module lw_array #(
   integer                  k_half;
 
   // TAGS AND STATE
+  // USES OF PREFETCHED LINES
+  // A load whose tag read missed but whose fill buffer read came after the install uses the
+  // line in the cache. A pipe has one load in S3, so at most one of its two sources is valid.
+  wire [        1:0] use_valid = pfm_use_valid | pfm_fb_valid;
+  wire [2*SET_W-1:0] use_set;
+  wire [        5:0] use_way;
+
+  assign use_set[0+:SET_W]     = pfm_use_valid[0] ? pfm_use_set[0+:SET_W] : pfm_fb_set[0+:SET_W];
+  assign use_set[SET_W+:SET_W] = pfm_use_valid[1] ? pfm_use_set[SET_W+:SET_W] : pfm_fb_set[SET_W+:SET_W];
+  assign use_way[2:0]          = pfm_use_valid[0] ? pfm_use_way[2:0] : pfm_fb_way[2:0];
+  assign use_way[5:3]          = pfm_use_valid[1] ? pfm_use_way[5:3] : pfm_fb_way[5:3];
+
   lw_array_tags #(
       .SETS (SETS),
       .SET_W(SET_W),
@@ -128,9 +143,9 @@ module lw_array #(
       .stw_way      (stw_way),
       .stw_state    (stw_state),
       .inst_pf      (inst_pf),
-      .pfm_use_valid(pfm_use_valid),
-      .pfm_use_set  (pfm_use_set),
-      .pfm_use_way  (pfm_use_way),
+      .pfm_use_valid(use_valid),
+      .pfm_use_set  (use_set),
+      .pfm_use_way  (use_way),
       .pfm_use_first(pfm_use_first)
   );
 

@@ -96,6 +96,9 @@ module lw_mshr #(
     output wire [TAG_W-1:0] inst_tag,
     output wire [      1:0] inst_state,
     output wire             inst_pf,
+    output reg  [       1:0] pfm_fb_valid,
+    output reg  [2*SET_W-1:0] pfm_fb_set,
+    output reg  [       5:0] pfm_fb_way,
     output wire             touch_valid,
     output wire [SET_W-1:0] touch_set,
     output wire [      2:0] touch_way,
@@ -494,11 +497,14 @@ module lw_mshr #(
 
   // FIRST USE OF A PREFETCHED LINE
   // The used mark follows the line into its fill buffer and is set there by the install, from
-  // which point the array's prefetched mark stands for it. A buffer read after the install
-  // therefore trains nothing.
+  // which point the array's prefetched mark stands for it. A buffer read after the install is
+  // therefore passed to the array as a use of the installed way, which clears the mark and
+  // trains there if the mark was still set.
   reg     [       MSHRS-1:0] mshr_used;
   reg     [FILL_BUFFERS-1:0] fb_pf;
   reg     [FILL_BUFFERS-1:0] fb_used;
+  reg     [FILL_BUFFERS-1:0] fb_installed;
+  reg     [             2:0] fb_inst_way [0:FILL_BUFFERS-1];
   reg     [             1:0] use_first;
   reg     [       MSHRS-1:0] use_mshr_now;
   reg     [FILL_BUFFERS-1:0] use_fb_now;
@@ -519,6 +525,13 @@ module lw_mshr #(
     trn_useful_s3 = use_first;
     trn_valid_s3  = use_first | al_valid;
 
+    for (u = 0; u < 2; u = u + 1) begin
+      pfm_fb_valid[u] = use_valid[u] && use_fb[u] && fb_pf[use_fidx[u*FB_IDX_W+:FB_IDX_W]] &&
+                        fb_installed[use_fidx[u*FB_IDX_W+:FB_IDX_W]];
+      pfm_fb_set[u*SET_W+:SET_W] = fb_line[use_fidx[u*FB_IDX_W+:FB_IDX_W]*LINE_W+:SET_W];
+      pfm_fb_way[u*3+:3] = fb_inst_way[use_fidx[u*FB_IDX_W+:FB_IDX_W]];
+    end
+
     use_mshr_now = {MSHRS{1'b0}};
     use_fb_now   = {FILL_BUFFERS{1'b0}};
     for (u = 0; u < 2; u = u + 1) begin
@@ -532,6 +545,7 @@ module lw_mshr #(
       mshr_used <= {MSHRS{1'b0}};
       fb_pf     <= {FILL_BUFFERS{1'b0}};
       fb_used   <= {FILL_BUFFERS{1'b0}};
+      fb_installed <= {FILL_BUFFERS{1'b0}};
     end else begin
       mshr_used <= mshr_used | use_mshr_now;
       for (u = 0; u < 2; u = u + 1) begin
@@ -542,11 +556,17 @@ module lw_mshr #(
 
       fb_used <= fb_used | use_fb_now;
       if (inst_valid) fb_used[inst_fb] <= 1'b1;
+      if (inst_valid) fb_installed[inst_fb] <= 1'b1;
       if (mv_valid) begin
+        fb_installed[mv_fb] <= 1'b0;
         fb_pf[mv_fb]   <= mshr_pf[mv_src];
         fb_used[mv_fb] <= mshr_used[mv_src] || use_mshr_now[mv_src];
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (inst_valid) fb_inst_way[inst_fb] <= inst_way;
   end
 
   assign inst_pf = fb_pf[inst_fb] && !fb_used[inst_fb] && !use_fb_now[inst_fb];
