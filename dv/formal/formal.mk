@@ -1,7 +1,7 @@
 # FORMAL PROOFS
 # Each proof runs in its own folder under build/formal. Anything but PASS fails the
 # target, except a FAIL that dv/expected_fail.txt lists as formal_<proof>.
-FORMAL_BUILD   := build/formal
+FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_TIMEOUT := 300
 # FORMAL_JOBS may lower the number of proofs run at once, which is otherwise the number of
 # cores this process may use. The runner never starts more than that.

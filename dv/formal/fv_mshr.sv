@@ -53,11 +53,15 @@ module fv_mshr #(
     input logic [ROB_W-1:0] flush_rob,
     input logic [3:0] mshr_floor,
     input logic late_hold,
+    input logic pf_req_valid,
+    input logic pf_req_thread,
+    input logic [LINE_W-1:0] pf_req_line,
     input logic pick_thread,
     input logic [LQ_IDX_W-1:0] pick_lq
 );
 
 
+  localparam [1:0] ACQ_GETS = 2'd0;
   localparam [1:0] ACQ_UPGRADE = 2'd2;
   localparam [1:0] GNT_DATA = 2'd0;
   localparam [1:0] GNT_GRANT = 2'd1;
@@ -122,6 +126,11 @@ module fv_mshr #(
   logic [63:0] late_data;
   logic [2*CNT_W-1:0] occ;
   logic err;
+  logic pf_req_grant;
+  logic [1:0] pf_sent;
+  logic [1:0] trn_valid_s3;
+  logic [1:0] trn_useful_s3;
+  logic inst_pf;
 
   lw_mshr #(
       .MSHRS       (MSHRS),
@@ -154,6 +163,22 @@ module fv_mshr #(
   always @*
     if (rst_n)
       assume (mshr_floor == floor_seen && pick_thread == pick_thread_seen && pick_lq == pick_lq_seen);
+
+`ifndef FV_PF
+  always @* assume (!pf_req_valid);
+`elsif FV_FLOOR
+  // At 4 MSHRs a floor of 2 leaves no prefetch grant reachable.
+  always @* assume (mshr_floor == 4'd1);
+`endif
+
+  // FLOOR CLAMP
+  // The clamp to 8 is taken at the input width, because 8 does not fit CNT_W at 4 MSHRs.
+  logic [3:0] floor_in;
+  logic [CNT_W-1:0] floor_eff;
+  always @* begin
+    floor_in  = (mshr_floor > 4'd8) ? 4'd8 : mshr_floor;
+    floor_eff = (floor_in > 4'(MSHRS / 2)) ? CNT_W'(MSHRS / 2) : CNT_W'(floor_in);
+  end
 
   // L2 AND VICTIM ENVIRONMENT
   logic [MSHRS-1:0] acq_out;  // acquire sent, grant not yet begun
@@ -245,6 +270,161 @@ module fv_mshr #(
     for (int f = 0; f < FILL_BUFFERS; f++)
       if (dut.fb_valid[f] && dut.fb_line[f*LINE_W+:LINE_W] == line) line_held = 1'b1;
   endfunction
+
+`ifdef FV_PF
+  // PREFETCH MSHRS
+  // A grant takes the MSHR that was free in the grant cycle and holds the line in the next one.
+  // A fill buffer keeps the mark of the MSHR it takes over.
+  logic [MSHRS-1:0] pf_mshr;
+  logic [FILL_BUFFERS-1:0] pf_fb;
+  logic pf_granted;
+  logic pf_granted_thread;
+  logic [LINE_W-1:0] pf_granted_line;
+  logic [MSHRS-1:0] pf_granted_free;
+  logic [MSHRS-1:0] pf_new;
+  logic [MSHRS-1:0] pf_now;
+  logic [FILL_BUFFERS-1:0] pf_fb_now;
+  logic [CNT_W-1:0] hold_cnt[2];
+  logic [CNT_W-1:0] pf_cnt[2];
+  logic [CNT_W-1:0] demand_cnt[2];
+  logic [CNT_W:0] pf_new_cnt;
+
+  always @* begin
+    for (int t = 0; t < 2; t++) begin
+      hold_cnt[t] = '0;
+      pf_cnt[t] = '0;
+    end
+    pf_new_cnt = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      pf_new[m] = pf_granted && pf_granted_free[m] && dut.mshr_valid[m] &&
+                  dut.mshr_line[m*LINE_W+:LINE_W] == pf_granted_line;
+      pf_now[m] = (pf_mshr[m] || pf_new[m]) && dut.mshr_valid[m];
+      pf_new_cnt = pf_new_cnt + pf_new[m];
+      if (dut.mshr_valid[m]) begin
+        if (dut.u_entry.thread[m]) hold_cnt[1] = hold_cnt[1] + 1'b1;
+        else hold_cnt[0] = hold_cnt[0] + 1'b1;
+      end
+      if (pf_now[m]) begin
+        if (dut.u_entry.thread[m]) pf_cnt[1] = pf_cnt[1] + 1'b1;
+        else pf_cnt[0] = pf_cnt[0] + 1'b1;
+      end
+    end
+    for (int t = 0; t < 2; t++) demand_cnt[t] = hold_cnt[t] - pf_cnt[t];
+    for (int f = 0; f < FILL_BUFFERS; f++) pf_fb_now[f] = pf_fb[f] && dut.fb_valid[f];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pf_mshr <= '0;
+      pf_fb <= '0;
+      pf_granted <= 1'b0;
+    end else begin
+      pf_mshr <= pf_now;
+      for (int f = 0; f < FILL_BUFFERS; f++)
+        pf_fb[f] <= pf_fb_now[f] || (dut.mv_valid && dut.mv_fb == f && pf_now[dut.mv_src]);
+      pf_granted <= pf_req_grant;
+    end
+    pf_granted_thread <= pf_req_thread;
+    pf_granted_line <= pf_req_line;
+    pf_granted_free <= dut.mshr_free;
+  end
+
+  function automatic logic pf_line_held(logic [LINE_W-1:0] line);
+    pf_line_held = 1'b0;
+    for (int m = 0; m < MSHRS; m++)
+      if (pf_now[m] && dut.mshr_line[m*LINE_W+:LINE_W] == line) pf_line_held = 1'b1;
+    for (int f = 0; f < FILL_BUFFERS; f++)
+      if (pf_fb_now[f] && dut.fb_line[f*LINE_W+:LINE_W] == line) pf_line_held = 1'b1;
+  endfunction
+
+  // ACCOUNTING AFTER A GRANT
+  // Pipe allocations of the grant cycle count, MSHRs freed at its edge do not.
+  int hold_after[2];
+  int demand_after[2];
+  int reserve[2];
+  int free_after;
+  always @* begin
+    for (int t = 0; t < 2; t++) begin
+      hold_after[t] = hold_cnt[t];
+      demand_after[t] = demand_cnt[t];
+    end
+    for (int p = 0; p < 2; p++)
+      if (dut.u_alloc.al_valid[p]) begin
+        if (dut.u_alloc.al_thread[p]) begin
+          hold_after[1] = hold_after[1] + 1;
+          demand_after[1] = demand_after[1] + 1;
+        end else begin
+          hold_after[0] = hold_after[0] + 1;
+          demand_after[0] = demand_after[0] + 1;
+        end
+      end
+    if (pf_req_thread) hold_after[1] = hold_after[1] + 1;
+    else hold_after[0] = hold_after[0] + 1;
+    for (int t = 0; t < 2; t++)
+      reserve[t] = (int'(floor_eff) > demand_after[t]) ? int'(floor_eff) - demand_after[t] : 0;
+    free_after = MSHRS - hold_after[0] - hold_after[1];
+  end
+
+  // FAIR-SHARE WINDOW
+  // The window of a thread opens only in a cycle in which a demand miss of that thread is
+  // refused. A pipe refusal shows in S4, so the check looks one cycle back.
+  logic [1:0] s4_demand;
+  logic [1:0] s4_demand_thread;
+  logic [1:0] sm_refused_seen;
+  logic [1:0] window_opened;
+  logic [1:0] demand_refused;
+
+  always @(posedge clk) begin
+    s4_demand <= rst_n ? req_valid_s3 & req_alloc_s3 : 2'b00;
+    s4_demand_thread <= req_thread_s3;
+    for (int t = 0; t < 2; t++)
+      sm_refused_seen[t] <= rst_n && sm_req_valid && !sm_req_ready && sm_req_thread == t;
+  end
+
+  always @* begin
+    window_opened[0] = dut.u_alloc.refused_age_t0 == 7'd64;
+    window_opened[1] = dut.u_alloc.refused_age_t1 == 7'd64;
+    for (int t = 0; t < 2; t++) begin
+      demand_refused[t] = sm_refused_seen[t];
+      for (int p = 0; p < 2; p++)
+        if (s4_demand[p] && s4_demand_thread[p] == t && rsp_kind_s4[p*2+:2] == MK_REFUSED)
+          demand_refused[t] = 1'b1;
+    end
+  end
+
+  // PREFETCH RULES
+  logic [1:0] sent_expected;
+  always @* begin
+    sent_expected = 2'b00;
+    for (int m = 0; m < MSHRS; m++)
+      if (acq_valid && acq_ready && pf_now[m] && acq_source == m)
+        sent_expected[dut.u_entry.thread[m]] = 1'b1;
+  end
+
+  always @* begin
+    if (rst_n) begin
+      assert (occ == {hold_cnt[1], hold_cnt[0]});
+      if (pf_req_grant) begin
+        assert (pf_req_valid && !sm_req_valid);
+        assert (!line_held(pf_req_line));
+        for (int p = 0; p < 2; p++)
+          assert (!(dut.u_alloc.al_valid[p] && dut.u_alloc.al_pa[p*PA_W+6+:LINE_W] == pf_req_line));
+        assert (free_after >= reserve[0] + reserve[1]);
+        assert ((pf_req_thread ? hold_after[1] : hold_after[0]) <= MSHRS - int'(floor_eff));
+        assert (!dut.u_alloc.refused_recent[!pf_req_thread]);
+      end
+      if (pf_granted) begin
+        assert (pf_new_cnt == 1);
+        for (int m = 0; m < MSHRS; m++)
+          if (pf_new[m]) assert (dut.u_entry.thread[m] == pf_granted_thread);
+      end
+      for (int m = 0; m < MSHRS; m++)
+        if (acq_valid && pf_now[m] && acq_source == m) assert (acq_op == ACQ_GETS);
+      assert (pf_sent == sent_expected);
+      for (int t = 0; t < 2; t++) assert (!window_opened[t] || demand_refused[t]);
+    end
+  end
+`endif
 
 `ifdef FV_UNIQUE
   // UNIQUE LINES
@@ -395,17 +575,18 @@ module fv_mshr #(
 
 `ifdef FV_FLOOR
   // FLOOR
-  logic [CNT_W-1:0] floor_eff;
   logic [CNT_W:0] mine[2];
   logic [1:0] below;
   logic [1:0] below_s4;
   logic [CNT_W:0] sm_mine;
 
   always @* begin
-    floor_eff = (mshr_floor > 4'd8) ? CNT_W'(8) : CNT_W'(mshr_floor);
-    if (floor_eff > CNT_W'(MSHRS / 2)) floor_eff = CNT_W'(MSHRS / 2);
     for (int p = 0; p < 2; p++) begin
+`ifdef FV_PF
+      mine[p] = {1'b0, demand_cnt[req_thread_s3[p]]};
+`else
       mine[p] = {1'b0, occ[req_thread_s3[p]*CNT_W+:CNT_W]};
+`endif
       if (p == 1 && req_valid_s3[0] && req_alloc_s3[0] && req_thread_s3[0] == req_thread_s3[1])
         mine[p] = mine[p] + 1'b1;
       below[p] = req_valid_s3[p] && req_alloc_s3[p] && !line_held(req_pa_s3[p*PA_W+6+:LINE_W]) &&
@@ -435,6 +616,60 @@ module fv_mshr #(
 `endif
     end
   end
+`endif
+
+`ifdef FV_COVER
+  // COVERS
+  // A prefetch is granted and refused by the policy, a demand miss below its floor finds its
+  // thread holding a prefetch MSHR, and a prefetch fill reaches its GrantAck.
+  always @* begin
+    if (rst_n) begin
+      cover (pf_req_grant);
+      cover (pf_req_valid && !pf_req_grant && req_valid_s3 == 2'b00 && !sm_req_valid &&
+             !line_held(pf_req_line));
+      cover (gack_valid && gack_ready && pf_line_held(gack_addr[PA_W-1:6]));
+`ifdef FV_FLOOR
+      for (int p = 0; p < 2; p++)
+        cover (below[p] && (req_thread_s3[p] ? pf_cnt[1] : pf_cnt[0]) != '0);
+`endif
+    end
+  end
+
+`ifdef FV_TARGET
+  // The ghost target is answered after merging into a prefetch MSHR or its fill buffer, and
+  // after merging in the cycle in which that line is installed.
+  logic [1:0] s4_pf;
+  logic [1:0] s4_install;
+  logic g_pf;
+  logic g_install;
+  logic g_answer;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      s4_pf[p] <= tag_s3[p] && pf_line_held(req_pa_s3[p*PA_W+6+:LINE_W]);
+      s4_install[p] <= tag_s3[p] && pf_line_held(req_pa_s3[p*PA_W+6+:LINE_W]) && inst_valid &&
+                       {inst_tag, inst_set} == req_pa_s3[p*PA_W+6+:LINE_W];
+    end
+    if (!rst_n) begin
+      g_pf <= 1'b0;
+      g_install <= 1'b0;
+    end else begin
+      for (int p = 0; p < 2; p++)
+        if (s4_tag[p] && rsp_valid_s4[p] && rsp_kind_s4[p*2+:2] == MK_TARGET) begin
+          g_pf <= s4_pf[p];
+          g_install <= s4_install[p];
+        end
+    end
+  end
+
+  always @* begin
+    g_answer = late_valid && late_thread == g_thread && late_lq_idx == g_lq && pending;
+    if (rst_n) begin
+      cover (g_answer && g_pf);
+      cover (g_answer && g_install);
+    end
+  end
+`endif
 `endif
 
 endmodule
