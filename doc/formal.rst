@@ -61,40 +61,49 @@ else is changed in the copy.
 Results
 -------
 
-The bounded proofs run ``smtbmc`` with Bitwuzla, except ``mshr_bound``, ``mshr_floor`` and
-``mshr_floor_store``, which run ``abc bmc3 -g``, that is ``bmc3`` with Glucose on a
-bit-level model. ``pipe_latency`` is closed by k-induction with Yices. A bounded proof
-covers the stated number of steps from reset. A proof listed as a known issue is reported
+The bounded proofs run ``smtbmc`` with Bitwuzla, except ``mshr_bound``, ``mshr_floor``,
+``mshr_floor_store`` and ``mshr_floor_pf``, which run ``abc bmc3 -g``, that is ``bmc3`` with
+Glucose on a bit-level model. ``pipe_latency`` is closed by k-induction with Yices. A
+bounded proof covers the stated number of steps from reset. ``mshr_pf_cover`` runs sby's
+cover mode with Bitwuzla and passes only when every cover is reached within its depth. A proof listed as a known issue is reported
 as KNOWN, and the target still passes.
 
-The times below are wall times from one run of ``taskset -c 4,5 make formal``, so two
+The times below are wall times from one run of ``taskset -c 6,7 make formal``, so two
 proofs ran at a time on two cores, while the other six cores of the 8-core machine carried
-little other work (load average between 1 and 4). The whole target took 4 minutes
-56 seconds, and no proof took more than 98 s. The last run before ``mshr_floor`` and
-``mshr_floor_store`` moved to abc took 6 minutes 55 seconds with a load average near 9,
-so part of the difference comes from the lighter load.
+other work (load average near 4). The whole target took 8 minutes 35 seconds, and no proof
+took more than 120 s. The four prefetch proofs took 314 s together. The last run before
+them took 4 minutes 56 seconds with a load average between 1 and 4, and the ten proofs
+that both runs share took 579 s together there against 694 s here, so part of the
+difference comes from the heavier load.
 
 ================ ============ ============================================= ================= ===== ====== ========
 Proof            Unit         Property                                      Engine            Depth Result Two-core
                                                                                                            time
 ================ ============ ============================================= ================= ===== ====== ========
-mshr_unique      lw_mshr      no two valid MSHRs hold one line              smtbmc Bitwuzla   24    pass   96 s
-mshr_target      lw_mshr      each merged target is answered at most once,  smtbmc Bitwuzla   12    pass   98 s
+mshr_unique      lw_mshr      no two valid MSHRs hold one line              smtbmc Bitwuzla   24    pass   112 s
+mshr_target      lw_mshr      each merged target is answered at most once,  smtbmc Bitwuzla   12    pass   111 s
                               and never left unanswered at its GrantAck
-mshr_bound       lw_mshr      a target is answered within 4 cycles of its   abc bmc3 -g       14    pass   45 s
+mshr_bound       lw_mshr      a target is answered within 4 cycles of its   abc bmc3 -g       14    pass   49 s
                               completed fill, plus one per atomic hold, and
                               a flush that cancels it frees its slot at the
                               same edge
-mshr_floor       lw_mshr      a load below the floor is never refused       abc bmc3 -g       22    pass   25 s
-mshr_floor_store lw_mshr      a store miss below the floor is never refused abc bmc3 -g       22    pass   33 s
-lsq_forward      lw_lsq       forwarding hit and partial match the youngest smtbmc Bitwuzla   10    pass   88 s
+mshr_floor       lw_mshr      a load below the floor is never refused       abc bmc3 -g       22    pass   33 s
+mshr_floor_store lw_mshr      a store miss below the floor is never refused abc bmc3 -g       22    pass   36 s
+mshr_unique_pf   lw_mshr      ``mshr_unique`` with a free prefetch request  smtbmc Bitwuzla   24    pass   120 s
+mshr_target_pf   lw_mshr      ``mshr_target`` with a free prefetch request  smtbmc Bitwuzla   12    pass   116 s
+mshr_floor_pf    lw_mshr      a load below the floor of demand MSHRs is     abc bmc3 -g       22    pass   55 s
+                              never refused, with a free prefetch request
+                              at floor 1, and the prefetch rules hold
+mshr_pf_cover    lw_mshr      the prefetch covers are reached               cover, smtbmc     16    9 of 9 23 s
+                                                                            Bitwuzla
+lsq_forward      lw_lsq       forwarding hit and partial match the youngest smtbmc Bitwuzla   10    pass   107 s
                               older overlapping store
-lsq_value        lw_lsq       forwarded bytes are that store's bytes        smtbmc Bitwuzla   9     pass   81 s
-csb_once         lw_csb       a committed byte is written exactly once and  smtbmc Bitwuzla   15    pass   55 s
+lsq_value        lw_lsq       forwarded bytes are that store's bytes        smtbmc Bitwuzla   9     pass   104 s
+csb_once         lw_csb       a committed byte is written exactly once and  smtbmc Bitwuzla   15    pass   76 s
                               held until then
-csb_value        lw_csb       the held and written byte is the last         smtbmc Bitwuzla   8     pass   57 s
+csb_value        lw_csb       the held and written byte is the last         smtbmc Bitwuzla   8     pass   64 s
                               committed value
-pipe_latency     lw_load_pipe response exactly 4 cycles after issue unless  k-induction,      8     proven 1 s
+pipe_latency     lw_load_pipe response exactly 4 cycles after issue unless  k-induction,      8     proven 2 s
                               flushed                                       smtbmc Yices
 ================ ============ ============================================= ================= ===== ====== ========
 
@@ -137,16 +146,17 @@ csb_value        55 s       76 s       kept, Yosys took 47 s to build the bit-le
 ================ ========== ========== ==================================================
 
 The AIGER writer refuses x bits, and ``techmap`` leaves some for shifts and writes past the
-end of a vector. The scripts of the three abc proofs therefore map the design to gates
+end of a vector. The scripts of the abc proofs therefore map the design to gates
 themselves and turn those bits into free inputs (``setundef -anyseq``). Without this the
 model is refused. A free input can take any value that the x could stand for, so the model
 only gains behaviour and a pass still holds for the RTL. sby replays a counterexample from
 abc through ``smtbmc`` with Yices and writes the trace from that replay. The assertions and
 assumptions are unchanged, and we did not narrow the environment of ``mshr_bound`` to one
-live target per thread and LQ index. In each of the three the model that abc reads has as
+live target per thread and LQ index. In each of them the model that abc reads has as
 many bad-state outputs as the design has ``$assert`` cells after ``prep`` (11 in
-``mshr_bound``, 2 in ``mshr_floor`` and 3 in ``mshr_floor_store``, counted in the AIGER
-header and in ``model/design_prep.il``), so no assertion is dropped from the model.
+``mshr_bound``, 2 in ``mshr_floor``, 3 in ``mshr_floor_store`` and 23 in ``mshr_floor_pf``,
+counted in the AIGER header and in ``model/design_prep.il``), so no assertion is dropped
+from the model.
 
 MSHR file
 ---------
@@ -197,7 +207,59 @@ MSHR, and with GrantData otherwise. The other proofs keep the plain Grant.
 whose thread holds fewer than the effective floor, counting an allocation on pipe 0 in the
 same cycle. The effective floor is ``MSHR_FLOOR`` clamped to 8 and to ``MSHRS/2``, because
 two threads cannot both be given more than half. At 4 MSHRs the floor is therefore at most
-2. ``mshr_floor_store`` checks the same for ``sm_req``.
+2. ``mshr_floor_store`` checks the same for ``sm_req``. The wrapper clamps the floor at the
+width of the input. It used to clamp it at the width of the MSHR count, so at 4 MSHRs a
+floor of 8 or more counted as 0, and for those values the floor proofs checked nothing.
+
+Prefetch requests
+~~~~~~~~~~~~~~~~~
+
+The four proofs whose names end in ``_pf`` or ``_cover`` leave the prefetch request
+(``pf_req_valid``, ``pf_req_thread``, ``pf_req_line``) free in every cycle. The other MSHR
+proofs tie ``pf_req_valid`` low. The wrapper marks the MSHR that a grant takes, which is
+the one that was free in the grant cycle and holds the granted line in the next cycle, and
+moves the mark to the fill buffer that takes the MSHR over. From the marks and the thread
+of each valid MSHR it counts D(t), P(t) and H(t) of the accounting rules (interface
+specification, section MSHR accounting).
+
+``mshr_unique_pf`` and ``mshr_target_pf`` are ``mshr_unique`` and ``mshr_target`` with the
+free request, so loads can merge into prefetch MSHRs that have no target. ``mshr_floor_pf``
+is ``mshr_floor`` with the free request at ``MSHR_FLOOR`` 1, where a load counts as below
+the floor while D(t) is below it. At 4 MSHRs a floor of 2 reserves every MSHR that a grant
+would leave free, so no prefetch would ever be granted and the proof would pass without
+one. ``mshr_floor_pf`` also asserts the prefetch rules below. The other two leave them out
+to save time. With the rules, ``mshr_unique_pf`` took 214 s and ``mshr_target_pf`` 199 s in one
+run of four proofs at once, and without them 122 s and 121 s in a run of two at once.
+
+* ``occ`` reads H(t), and the internal demand count ``dem`` reads D(t), for both threads.
+* A grant comes only with a request and never with a store miss request. Its line is held
+  by no MSHR or fill buffer and allocated by neither pipe in that cycle. In the next cycle
+  exactly one MSHR holds it, for the requested thread.
+* After the grant, counting the pipes' allocations of the grant cycle and not the MSHRs
+  freed at its edge, the free MSHRs number at least R(0) + R(1), H(t) is at most N - F,
+  and the other thread's fair-share window was closed.
+* Every acquire of a marked MSHR is a GetS, and ``pf_sent`` shows exactly the acquires of
+  marked MSHRs taken on the channel, per thread.
+* The window of a thread opens only at the end of a cycle in which a demand miss of that
+  thread is refused: a load that may allocate is answered ``LW_MK_REFUSED``, or a store
+  miss request is not taken. A refused prefetch therefore never opens it by itself.
+
+``mshr_pf_cover`` combines the floor and target environments at floor 1 and must reach
+every cover within its depth. An unreached cover fails the run. It covers:
+
+* a prefetch grant, and a prefetch refused with no load or store miss request in the
+  cycle and its line held nowhere,
+* a GrantAck for a marked line,
+* a load below its floor, on either pipe, while its thread holds a prefetch MSHR,
+* the ghost target answered after merging into a marked MSHR or fill buffer, and after
+  merging in the cycle of the last beat of a marked line,
+* a load that may allocate, on either pipe, answered data from a marked fill buffer in the
+  cycle in which that buffer installs its line.
+
+A load cannot become a target in the install cycle of a prefetch fill, because the
+install waits for both beats and the load then finds its bytes in the buffer. The last
+merge that can leave a prefetch fill with a target is the one in the cycle of its last
+beat, which the cover reaches and ``mshr_target_pf`` checks up to its GrantAck.
 
 LSQ
 ---
@@ -393,7 +455,13 @@ Not covered
   target is bounded only from its completed fill, only to depth 14 and only at 2 fill
   buffers with 2 targets. The default sizes rely on the checker in simulation.
 * The MSHR floor proofs hold the floor constant. A floor changed at run time is not
-  covered.
+  covered. The prefetch proofs other than ``mshr_floor_pf`` leave the floor free, and that
+  proof runs at floor 1 only.
+* The training events (``trn_valid_s3``, ``trn_useful_s3``) and ``inst_pf`` are not
+  checked. The window check is one-sided. It does not show that a demand miss refused
+  below its cap opens the window, nor that one refused at its cap does not.
+* The prefetch marks follow a grant through the line it names, so they rely on unique
+  lines, which only ``mshr_unique_pf`` proves. The prefetch proofs have no checker twin.
 * Fill-buffer uniqueness and uniqueness between an open MSHR and a fill buffer are not
   asserted.
 * At 4 MSHRs the cap of ``MSHRS - MSHR_FLOOR`` alone keeps the floor. A planted bug that

@@ -65,6 +65,7 @@ module fv_mshr #(
   localparam [1:0] ACQ_UPGRADE = 2'd2;
   localparam [1:0] GNT_DATA = 2'd0;
   localparam [1:0] GNT_GRANT = 2'd1;
+  localparam [1:0] MK_DATA = 2'd0;
   localparam [1:0] MK_TARGET = 2'd1;
   localparam [1:0] MK_REFUSED = 2'd2;
 
@@ -392,7 +393,9 @@ module fv_mshr #(
     end
   end
 
+`ifdef FV_FLOOR
   // PREFETCH RULES
+  // Only the floor environment checks these, where the bit-level engine keeps them cheap.
   logic [1:0] sent_expected;
   always @* begin
     sent_expected = 2'b00;
@@ -404,6 +407,7 @@ module fv_mshr #(
   always @* begin
     if (rst_n) begin
       assert (occ == {hold_cnt[1], hold_cnt[0]});
+      assert (dut.dem == {demand_cnt[1], demand_cnt[0]});
       if (pf_req_grant) begin
         assert (pf_req_valid && !sm_req_valid);
         assert (!line_held(pf_req_line));
@@ -424,6 +428,7 @@ module fv_mshr #(
       for (int t = 0; t < 2; t++) assert (!window_opened[t] || demand_refused[t]);
     end
   end
+`endif
 `endif
 
 `ifdef FV_UNIQUE
@@ -637,27 +642,38 @@ module fv_mshr #(
 
 `ifdef FV_TARGET
   // The ghost target is answered after merging into a prefetch MSHR or its fill buffer, and
-  // after merging in the cycle in which that line is installed.
+  // after merging in the cycle of the last beat of that line. A load in the install cycle
+  // finds both beats present and is answered data from the buffer.
   logic [1:0] s4_pf;
+  logic [1:0] s4_last_beat;
   logic [1:0] s4_install;
   logic g_pf;
-  logic g_install;
+  logic g_last_beat;
   logic g_answer;
+
+  function automatic logic pf_last_beat(logic [LINE_W-1:0] line);
+    pf_last_beat = 1'b0;
+    for (int m = 0; m < MSHRS; m++)
+      if (gnt_valid && gnt_ready && gnt_mid && gnt_source == m && pf_now[m] &&
+          dut.mshr_line[m*LINE_W+:LINE_W] == line)
+        pf_last_beat = 1'b1;
+  endfunction
 
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
       s4_pf[p] <= tag_s3[p] && pf_line_held(req_pa_s3[p*PA_W+6+:LINE_W]);
-      s4_install[p] <= tag_s3[p] && pf_line_held(req_pa_s3[p*PA_W+6+:LINE_W]) && inst_valid &&
-                       {inst_tag, inst_set} == req_pa_s3[p*PA_W+6+:LINE_W];
+      s4_last_beat[p] <= tag_s3[p] && pf_last_beat(req_pa_s3[p*PA_W+6+:LINE_W]);
+      s4_install[p] <= req_valid_s3[p] && req_alloc_s3[p] && pf_line_held(req_pa_s3[p*PA_W+6+:LINE_W]) &&
+                       inst_valid && {inst_tag, inst_set} == req_pa_s3[p*PA_W+6+:LINE_W];
     end
     if (!rst_n) begin
       g_pf <= 1'b0;
-      g_install <= 1'b0;
+      g_last_beat <= 1'b0;
     end else begin
       for (int p = 0; p < 2; p++)
         if (s4_tag[p] && rsp_valid_s4[p] && rsp_kind_s4[p*2+:2] == MK_TARGET) begin
           g_pf <= s4_pf[p];
-          g_install <= s4_install[p];
+          g_last_beat <= s4_last_beat[p];
         end
     end
   end
@@ -666,7 +682,9 @@ module fv_mshr #(
     g_answer = late_valid && late_thread == g_thread && late_lq_idx == g_lq && pending;
     if (rst_n) begin
       cover (g_answer && g_pf);
-      cover (g_answer && g_install);
+      cover (g_answer && g_last_beat);
+      for (int p = 0; p < 2; p++)
+        cover (s4_install[p] && rsp_valid_s4[p] && rsp_kind_s4[p*2+:2] == MK_DATA);
     end
   end
 `endif
