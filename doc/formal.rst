@@ -392,21 +392,27 @@ it failed on the RTL it was first run on (see below). A first bug planted for
 ``mshr_floor`` (no reserve kept for the other thread) was not caught, and the reason is
 given under the last heading.
 
-========================= ============ =========================================== ==============
-Mutant                    Proof        Change                                      Result
-========================= ============ =========================================== ==============
-mshr_store_dup_line       mshr_unique  store miss ignores MSHRs holding its line   killed, 7 s
-mshr_answer_kept          mshr_target  a late answer does not retire its target    killed, 44 s
-mshr_answer_after_install mshr_bound   a target is answered only after the install killed, 14 s
-mshr_answer_fb0_only      mshr_bound   only fill buffer 0 answers targets          killed, 24 s
-mshr_flush_kept           mshr_bound   a flush leaves the MSHR's targets live      killed, 9 s
-mshr_floor_unclamped      mshr_floor   the floor is not clamped to ``MSHRS/2``     killed, 12 s
-sq_oldest_store           lsq_forward  the lowest older overlapping slot wins      killed, 26 s
-sq_shift_reversed         lsq_value    forwarded bytes shifted the wrong way       killed, 19 s
-csb_mask_dropped          csb_once     a new CSB line records no byte mask         killed, 4 s
-csb_merge_ored            csb_value    a merge ORs the new bytes into the old ones killed, 8 s
-pipe_flush_ignored        pipe_latency S4 answers a load flushed in S4             killed, 2 s
-========================= ============ =========================================== ==============
+========================== ============== =========================================== ============
+Mutant                     Proof          Change                                      Result
+========================== ============== =========================================== ============
+mshr_store_dup_line        mshr_unique    store miss ignores MSHRs holding its line   killed, 7 s
+mshr_answer_kept           mshr_target    a late answer does not retire its target    killed, 44 s
+mshr_answer_after_install  mshr_bound     a target is answered only after the install killed, 14 s
+mshr_answer_fb0_only       mshr_bound     only fill buffer 0 answers targets          killed, 24 s
+mshr_flush_kept            mshr_bound     a flush leaves the MSHR's targets live      killed, 9 s
+mshr_floor_unclamped       mshr_floor     the floor is not clamped to ``MSHRS/2``     killed, 12 s
+sq_oldest_store            lsq_forward    the lowest older overlapping slot wins      killed, 26 s
+sq_shift_reversed          lsq_value      forwarded bytes shifted the wrong way       killed, 19 s
+csb_mask_dropped           csb_once       a new CSB line records no byte mask         killed, 4 s
+csb_merge_ored             csb_value      a merge ORs the new bytes into the old ones killed, 8 s
+pipe_flush_ignored         pipe_latency   S4 answers a load flushed in S4             killed, 2 s
+mshr_pf_dup_line           mshr_unique_pf a prefetch ignores MSHRs holding its line   killed, 6 s
+mshr_floor_counts_prefetch mshr_floor_pf  the floor counts prefetch MSHRs             killed, 25 s
+mshr_pf_reserve_ignored    mshr_floor_pf  a prefetch needs one free MSHR, not the     killed, 21 s
+                                          floor reserves
+mshr_pf_refusal_opens      mshr_floor_pf  a refused prefetch opens its thread's       killed, 15 s
+                                          fair-share window
+========================== ============== =========================================== ============
 
 The whole target took 1 minute 36 seconds. For each entry caught by an abc proof the
 replay of the abc counterexample through ``smtbmc`` reported a failed assertion and wrote a
@@ -414,6 +420,13 @@ trace (``engine_0/trace.vcd`` in the run folder). The wait bound failed for
 ``mshr_answer_after_install`` (step 11) and ``mshr_answer_fb0_only`` (step 12), the
 freed-slot check for ``mshr_flush_kept`` (step 3), and the load floor check for
 ``mshr_floor_unclamped`` (step 3).
+
+The last four entries came with the prefetch proofs and were run by themselves, two at a
+time on two cores, with the times above. The abc replay reported the reserve check of a
+grant failing at step 2 for ``mshr_pf_reserve_ignored``, the window check at step 2 for
+``mshr_pf_refusal_opens`` and the load floor check at step 5 for
+``mshr_floor_counts_prefetch``. ``mshr_pf_dup_line`` failed the unique-line assertion at
+step 2. No entry plants a fault for ``mshr_target_pf`` or ``mshr_pf_cover``.
 
 Because ``mshr_floor_store`` has no entry, its abc version was also run once on a scratch
 copy of the RTL in which a store miss may no longer take a held slot (the fix described
