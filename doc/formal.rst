@@ -228,8 +228,9 @@ is ``mshr_floor`` with the free request at ``MSHR_FLOOR`` 1, where a load counts
 the floor while D(t) is below it. At 4 MSHRs a floor of 2 reserves every MSHR that a grant
 would leave free, so no prefetch would ever be granted and the proof would pass without
 one. ``mshr_floor_pf`` also asserts the prefetch rules below. The other two leave them out
-to save time. With the rules, ``mshr_unique_pf`` took 214 s and ``mshr_target_pf`` 199 s in one
-run of four proofs at once, and without them 122 s and 121 s in a run of two at once.
+to save time. With the rules, ``mshr_unique_pf`` took 214 s and ``mshr_target_pf`` 199 s
+in one run of four proofs at once, and without them 122 s and 121 s in a run of two at
+once.
 
 * ``occ`` reads H(t), and the internal demand count ``dem`` reads D(t), for both threads.
 * A grant comes only with a request and never with a store miss request. Its line is held
@@ -468,8 +469,8 @@ Not covered
   target is bounded only from its completed fill, only to depth 14 and only at 2 fill
   buffers with 2 targets. The default sizes rely on the checker in simulation.
 * The MSHR floor proofs hold the floor constant. A floor changed at run time is not
-  covered. The prefetch proofs other than ``mshr_floor_pf`` leave the floor free, and that
-  proof runs at floor 1 only.
+  covered. ``mshr_unique_pf`` and ``mshr_target_pf`` leave the floor free, and
+  ``mshr_floor_pf`` and ``mshr_pf_cover`` run at floor 1 only.
 * The training events (``trn_valid_s3``, ``trn_useful_s3``) and ``inst_pf`` are not
   checked. The window check is one-sided. It does not show that a demand miss refused
   below its cap opens the window, nor that one refused at its cap does not.
@@ -479,7 +480,8 @@ Not covered
   asserted.
 * At 4 MSHRs the cap of ``MSHRS - MSHR_FLOOR`` alone keeps the floor. A planted bug that
   zeroed the other thread's reserve was not caught by ``mshr_floor``, so that term of the
-  rule is not exercised at this size.
+  rule is not exercised at this size for demand misses. The reserves of the prefetch rule
+  are checked by ``mshr_floor_pf``, which caught ``mshr_pf_reserve_ignored``.
 * The LSQ proofs check forwarding only. ``order_replay``, the order-violation search, the
   atomic hand-off and the release of younger loads after an atomic answer are not checked.
   No cover property shows that an atomic reaches its commit within the depth.
