@@ -65,8 +65,8 @@ The bounded proofs run ``smtbmc`` with Bitwuzla, except ``mshr_bound``, ``mshr_f
 ``mshr_floor_store`` and ``mshr_floor_pf``, which run ``abc bmc3 -g``, that is ``bmc3`` with
 Glucose on a bit-level model. ``pipe_latency`` is closed by k-induction with Yices. A
 bounded proof covers the stated number of steps from reset. ``mshr_pf_cover`` runs sby's
-cover mode with Bitwuzla and passes only when every cover is reached within its depth. A proof listed as a known issue is reported
-as KNOWN, and the target still passes.
+cover mode with Bitwuzla and passes only when every cover is reached within its depth. A
+proof listed as a known issue is reported as KNOWN, and the target still passes.
 
 The times below are wall times from one run of ``taskset -c 6,7 make formal``, so two
 proofs ran at a time on two cores, while the other six cores of the 8-core machine carried
