@@ -32,8 +32,8 @@ Running the proofs
 ------------------
 
 ``make formal`` runs every ``dv/formal/*.sby`` through ``dv/formal/run_formal.py``, each in
-its own folder under ``build/formal/`` and with a limit of 300 s. The runner starts as many
-proofs at once as there are cores in its CPU affinity (what ``nproc`` reports), and never
+its own folder under ``build/formal/`` (``$(BUILD)/formal``, so ``BUILD`` moves it) and with
+a limit of 300 s. The runner starts as many proofs at once as there are cores in its CPU affinity (what ``nproc`` reports), and never
 more. ``FORMAL_JOBS`` can lower that number. A larger value is cut to the number of cores
 with a note, because every proof runs one single-threaded solver and extra proofs would
 only share the cores and move each towards its limit. ``make formal-mutants`` follows the
