@@ -31,20 +31,21 @@ Data paths keep their full width. ``mshr_bound`` is built smaller still, with 2 
 Running the proofs
 ------------------
 
-``make formal`` runs every ``dv/formal/*.sby`` through ``dv/formal/run_formal.py``, each in
-its own folder under ``build/formal/`` (``$(BUILD)/formal``, so ``BUILD`` moves it) and with
-a limit of 300 s. The runner starts as many proofs at once as there are cores in its CPU affinity (what ``nproc`` reports), and never
-more. ``FORMAL_JOBS`` can lower that number. A larger value is cut to the number of cores
-with a note, because every proof runs one single-threaded solver and extra proofs would
-only share the cores and move each towards its limit. ``make formal-mutants`` follows the
-same rule. ``make formal PROOFS="mshr_unique csb_once"`` runs a subset. A
-proof passes only when sby exits 0 and its status file says PASS. The target fails on
-anything else, except a FAIL that the known-issues list names as ``formal_<proof>``.
-We checked this with a stand-in for sby that passes, fails, hangs past the limit, reports
-ERROR or UNKNOWN, writes an empty status, writes none, or writes PASS with a non-zero exit.
-Every case except the first made the runner print the status and exit 1. A proof folder
-is removed before its run, so a status file from an earlier run is never read. An unknown
-name in ``PROOFS`` and a missing ``sby`` also fail the target.
+``make formal`` runs every ``dv/formal/*.sby`` through ``dv/formal/run_formal.py``, each
+in its own folder under ``build/formal/`` (``$(BUILD)/formal``, so ``BUILD`` moves it) and
+with a limit of 300 s. The runner starts as many proofs at once as there are cores in its
+CPU affinity (what ``nproc`` reports), and never more. ``FORMAL_JOBS`` can lower that
+number. A larger value is cut to the number of cores with a note, because every proof runs
+one single-threaded solver and extra proofs would only share the cores and move each
+towards its limit. ``make formal-mutants`` follows the same rule. ``make formal
+PROOFS="mshr_unique csb_once"`` runs a subset. A proof passes only when sby exits 0 and
+its status file says PASS. The target fails on anything else, except a FAIL that the
+known-issues list names as ``formal_<proof>``. We checked this with a stand-in for sby
+that passes, fails, hangs past the limit, reports ERROR or UNKNOWN, writes an empty
+status, writes none, or writes PASS with a non-zero exit. Every case except the first made
+the runner print the status and exit 1. A proof folder is removed before its run, so a
+status file from an earlier run is never read. An unknown name in ``PROOFS`` and a missing
+``sby`` also fail the target.
 
 ``make check-tools`` fails when ``sby``, ``yosys``, ``yosys-smtbmc`` or a solver named on an
 engine line of a ``.sby`` file is not on the path, when an ``abc`` engine line exists and
