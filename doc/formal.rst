@@ -71,40 +71,39 @@ proof listed as a known issue is reported as KNOWN, and the target still passes.
 
 The times below are wall times from one run of ``taskset -c 6,7 make formal``, so two
 proofs ran at a time on two cores, while the other six cores of the 8-core machine carried
-other work (load average near 4). The whole target took 8 minutes 35 seconds, and no proof
-took more than 120 s. The four prefetch proofs took 314 s together. The last run before
-them took 4 minutes 56 seconds with a load average between 1 and 4, and the ten proofs
-that both runs share took 579 s together there against 694 s here, so part of the
-difference comes from the heavier load.
+other work (load average between 2 and 4). The whole target took 6 minutes 55 seconds, and
+no proof took more than 100 s. The four prefetch proofs took 255 s together. The last run
+before them took 4 minutes 56 seconds with a load average between 1 and 4, and the ten
+proofs that both runs share took 579 s together there against 551 s here.
 
 ================ ============ ============================================= ================= ===== ====== ========
 Proof            Unit         Property                                      Engine            Depth Result Two-core
                                                                                                            time
 ================ ============ ============================================= ================= ===== ====== ========
-mshr_unique      lw_mshr      no two valid MSHRs hold one line              smtbmc Bitwuzla   24    pass   112 s
-mshr_target      lw_mshr      each merged target is answered at most once,  smtbmc Bitwuzla   12    pass   111 s
+mshr_unique      lw_mshr      no two valid MSHRs hold one line              smtbmc Bitwuzla   24    pass   79 s
+mshr_target      lw_mshr      each merged target is answered at most once,  smtbmc Bitwuzla   12    pass   100 s
                               and never left unanswered at its GrantAck
 mshr_bound       lw_mshr      a target is answered within 4 cycles of its   abc bmc3 -g       14    pass   49 s
                               completed fill, plus one per atomic hold, and
                               a flush that cancels it frees its slot at the
                               same edge
-mshr_floor       lw_mshr      a load below the floor is never refused       abc bmc3 -g       22    pass   33 s
+mshr_floor       lw_mshr      a load below the floor is never refused       abc bmc3 -g       22    pass   36 s
 mshr_floor_store lw_mshr      a store miss below the floor is never refused abc bmc3 -g       22    pass   36 s
-mshr_unique_pf   lw_mshr      ``mshr_unique`` with a free prefetch request  smtbmc Bitwuzla   24    pass   120 s
-mshr_target_pf   lw_mshr      ``mshr_target`` with a free prefetch request  smtbmc Bitwuzla   12    pass   116 s
-mshr_floor_pf    lw_mshr      a load below the floor of demand MSHRs is     abc bmc3 -g       22    pass   55 s
+mshr_unique_pf   lw_mshr      ``mshr_unique`` with a free prefetch request  smtbmc Bitwuzla   24    pass   83 s
+mshr_target_pf   lw_mshr      ``mshr_target`` with a free prefetch request  smtbmc Bitwuzla   12    pass   99 s
+mshr_floor_pf    lw_mshr      a load below the floor of demand MSHRs is     abc bmc3 -g       22    pass   50 s
                               never refused, with a free prefetch request
                               at floor 1, and the prefetch rules hold
 mshr_pf_cover    lw_mshr      the prefetch covers are reached               cover, smtbmc     16    9 of 9 23 s
                                                                             Bitwuzla
-lsq_forward      lw_lsq       forwarding hit and partial match the youngest smtbmc Bitwuzla   10    pass   107 s
+lsq_forward      lw_lsq       forwarding hit and partial match the youngest smtbmc Bitwuzla   10    pass   78 s
                               older overlapping store
-lsq_value        lw_lsq       forwarded bytes are that store's bytes        smtbmc Bitwuzla   9     pass   104 s
-csb_once         lw_csb       a committed byte is written exactly once and  smtbmc Bitwuzla   15    pass   76 s
+lsq_value        lw_lsq       forwarded bytes are that store's bytes        smtbmc Bitwuzla   9     pass   74 s
+csb_once         lw_csb       a committed byte is written exactly once and  smtbmc Bitwuzla   15    pass   48 s
                               held until then
-csb_value        lw_csb       the held and written byte is the last         smtbmc Bitwuzla   8     pass   64 s
+csb_value        lw_csb       the held and written byte is the last         smtbmc Bitwuzla   8     pass   50 s
                               committed value
-pipe_latency     lw_load_pipe response exactly 4 cycles after issue unless  k-induction,      8     proven 2 s
+pipe_latency     lw_load_pipe response exactly 4 cycles after issue unless  k-induction,      8     proven 1 s
                               flushed                                       smtbmc Yices
 ================ ============ ============================================= ================= ===== ====== ========
 
