@@ -31,20 +31,21 @@ Data paths keep their full width. ``mshr_bound`` is built smaller still, with 2 
 Running the proofs
 ------------------
 
-``make formal`` runs every ``dv/formal/*.sby`` through ``dv/formal/run_formal.py``, each in
-its own folder under ``build/formal/`` and with a limit of 300 s. The runner starts as many
-proofs at once as there are cores in its CPU affinity (what ``nproc`` reports), and never
-more. ``FORMAL_JOBS`` can lower that number. A larger value is cut to the number of cores
-with a note, because every proof runs one single-threaded solver and extra proofs would
-only share the cores and move each towards its limit. ``make formal-mutants`` follows the
-same rule. ``make formal PROOFS="mshr_unique csb_once"`` runs a subset. A
-proof passes only when sby exits 0 and its status file says PASS. The target fails on
-anything else, except a FAIL that the known-issues list names as ``formal_<proof>``.
-We checked this with a stand-in for sby that passes, fails, hangs past the limit, reports
-ERROR or UNKNOWN, writes an empty status, writes none, or writes PASS with a non-zero exit.
-Every case except the first made the runner print the status and exit 1. A proof folder
-is removed before its run, so a status file from an earlier run is never read. An unknown
-name in ``PROOFS`` and a missing ``sby`` also fail the target.
+``make formal`` runs every ``dv/formal/*.sby`` through ``dv/formal/run_formal.py``, each
+in its own folder under ``build/formal/`` (``$(BUILD)/formal``, so ``BUILD`` moves it) and
+with a limit of 300 s. The runner starts as many proofs at once as there are cores in its
+CPU affinity (what ``nproc`` reports), and never more. ``FORMAL_JOBS`` can lower that
+number. A larger value is cut to the number of cores with a note, because every proof runs
+one single-threaded solver and extra proofs would only share the cores and move each
+towards its limit. ``make formal-mutants`` follows the same rule. ``make formal
+PROOFS="mshr_unique csb_once"`` runs a subset. A proof passes only when sby exits 0 and
+its status file says PASS. The target fails on anything else, except a FAIL that the
+known-issues list names as ``formal_<proof>``. We checked this with a stand-in for sby
+that passes, fails, hangs past the limit, reports ERROR or UNKNOWN, writes an empty
+status, writes none, or writes PASS with a non-zero exit. Every case except the first made
+the runner print the status and exit 1. A proof folder is removed before its run, so a
+status file from an earlier run is never read. An unknown name in ``PROOFS`` and a missing
+``sby`` also fail the target.
 
 ``make check-tools`` fails when ``sby``, ``yosys``, ``yosys-smtbmc`` or a solver named on an
 engine line of a ``.sby`` file is not on the path, when an ``abc`` engine line exists and
@@ -61,38 +62,46 @@ else is changed in the copy.
 Results
 -------
 
-The bounded proofs run ``smtbmc`` with Bitwuzla, except ``mshr_bound``, ``mshr_floor`` and
-``mshr_floor_store``, which run ``abc bmc3 -g``, that is ``bmc3`` with Glucose on a
-bit-level model. ``pipe_latency`` is closed by k-induction with Yices. A bounded proof
-covers the stated number of steps from reset. A proof listed as a known issue is reported
-as KNOWN, and the target still passes.
+The bounded proofs run ``smtbmc`` with Bitwuzla, except ``mshr_bound``, ``mshr_floor``,
+``mshr_floor_store`` and ``mshr_floor_pf``, which run ``abc bmc3 -g``, that is ``bmc3`` with
+Glucose on a bit-level model. ``pipe_latency`` is closed by k-induction with Yices. A
+bounded proof covers the stated number of steps from reset. ``mshr_pf_cover`` runs sby's
+cover mode with Bitwuzla and passes only when every cover is reached within its depth. A
+proof listed as a known issue is reported as KNOWN, and the target still passes.
 
-The times below are wall times from one run of ``taskset -c 4,5 make formal``, so two
+The times below are wall times from one run of ``taskset -c 6,7 make formal``, so two
 proofs ran at a time on two cores, while the other six cores of the 8-core machine carried
-little other work (load average between 1 and 4). The whole target took 4 minutes
-56 seconds, and no proof took more than 98 s. The last run before ``mshr_floor`` and
-``mshr_floor_store`` moved to abc took 6 minutes 55 seconds with a load average near 9,
-so part of the difference comes from the lighter load.
+other work (load average between 2 and 4). The whole target took 6 minutes 55 seconds, and
+no proof took more than 100 s. The four prefetch proofs took 255 s together. The last run
+before them took 4 minutes 56 seconds with a load average between 1 and 4, and the ten
+proofs that both runs share took 579 s together there against 551 s here.
 
 ================ ============ ============================================= ================= ===== ====== ========
 Proof            Unit         Property                                      Engine            Depth Result Two-core
                                                                                                            time
 ================ ============ ============================================= ================= ===== ====== ========
-mshr_unique      lw_mshr      no two valid MSHRs hold one line              smtbmc Bitwuzla   24    pass   96 s
-mshr_target      lw_mshr      each merged target is answered at most once,  smtbmc Bitwuzla   12    pass   98 s
+mshr_unique      lw_mshr      no two valid MSHRs hold one line              smtbmc Bitwuzla   24    pass   79 s
+mshr_target      lw_mshr      each merged target is answered at most once,  smtbmc Bitwuzla   12    pass   100 s
                               and never left unanswered at its GrantAck
-mshr_bound       lw_mshr      a target is answered within 4 cycles of its   abc bmc3 -g       14    pass   45 s
+mshr_bound       lw_mshr      a target is answered within 4 cycles of its   abc bmc3 -g       14    pass   49 s
                               completed fill, plus one per atomic hold, and
                               a flush that cancels it frees its slot at the
                               same edge
-mshr_floor       lw_mshr      a load below the floor is never refused       abc bmc3 -g       22    pass   25 s
-mshr_floor_store lw_mshr      a store miss below the floor is never refused abc bmc3 -g       22    pass   33 s
-lsq_forward      lw_lsq       forwarding hit and partial match the youngest smtbmc Bitwuzla   10    pass   88 s
+mshr_floor       lw_mshr      a load below the floor is never refused       abc bmc3 -g       22    pass   36 s
+mshr_floor_store lw_mshr      a store miss below the floor is never refused abc bmc3 -g       22    pass   36 s
+mshr_unique_pf   lw_mshr      ``mshr_unique`` with a free prefetch request  smtbmc Bitwuzla   24    pass   83 s
+mshr_target_pf   lw_mshr      ``mshr_target`` with a free prefetch request  smtbmc Bitwuzla   12    pass   99 s
+mshr_floor_pf    lw_mshr      a load below the floor of demand MSHRs is     abc bmc3 -g       22    pass   50 s
+                              never refused, with a free prefetch request
+                              at floor 1, and the prefetch rules hold
+mshr_pf_cover    lw_mshr      the prefetch covers are reached               cover, smtbmc     16    9 of 9 23 s
+                                                                            Bitwuzla
+lsq_forward      lw_lsq       forwarding hit and partial match the youngest smtbmc Bitwuzla   10    pass   78 s
                               older overlapping store
-lsq_value        lw_lsq       forwarded bytes are that store's bytes        smtbmc Bitwuzla   9     pass   81 s
-csb_once         lw_csb       a committed byte is written exactly once and  smtbmc Bitwuzla   15    pass   55 s
+lsq_value        lw_lsq       forwarded bytes are that store's bytes        smtbmc Bitwuzla   9     pass   74 s
+csb_once         lw_csb       a committed byte is written exactly once and  smtbmc Bitwuzla   15    pass   48 s
                               held until then
-csb_value        lw_csb       the held and written byte is the last         smtbmc Bitwuzla   8     pass   57 s
+csb_value        lw_csb       the held and written byte is the last         smtbmc Bitwuzla   8     pass   50 s
                               committed value
 pipe_latency     lw_load_pipe response exactly 4 cycles after issue unless  k-induction,      8     proven 1 s
                               flushed                                       smtbmc Yices
@@ -137,16 +146,17 @@ csb_value        55 s       76 s       kept, Yosys took 47 s to build the bit-le
 ================ ========== ========== ==================================================
 
 The AIGER writer refuses x bits, and ``techmap`` leaves some for shifts and writes past the
-end of a vector. The scripts of the three abc proofs therefore map the design to gates
+end of a vector. The scripts of the abc proofs therefore map the design to gates
 themselves and turn those bits into free inputs (``setundef -anyseq``). Without this the
 model is refused. A free input can take any value that the x could stand for, so the model
 only gains behaviour and a pass still holds for the RTL. sby replays a counterexample from
 abc through ``smtbmc`` with Yices and writes the trace from that replay. The assertions and
 assumptions are unchanged, and we did not narrow the environment of ``mshr_bound`` to one
-live target per thread and LQ index. In each of the three the model that abc reads has as
+live target per thread and LQ index. In each of them the model that abc reads has as
 many bad-state outputs as the design has ``$assert`` cells after ``prep`` (11 in
-``mshr_bound``, 2 in ``mshr_floor`` and 3 in ``mshr_floor_store``, counted in the AIGER
-header and in ``model/design_prep.il``), so no assertion is dropped from the model.
+``mshr_bound``, 2 in ``mshr_floor``, 3 in ``mshr_floor_store`` and 23 in ``mshr_floor_pf``,
+counted in the AIGER header and in ``model/design_prep.il``), so no assertion is dropped
+from the model.
 
 MSHR file
 ---------
@@ -197,7 +207,60 @@ MSHR, and with GrantData otherwise. The other proofs keep the plain Grant.
 whose thread holds fewer than the effective floor, counting an allocation on pipe 0 in the
 same cycle. The effective floor is ``MSHR_FLOOR`` clamped to 8 and to ``MSHRS/2``, because
 two threads cannot both be given more than half. At 4 MSHRs the floor is therefore at most
-2. ``mshr_floor_store`` checks the same for ``sm_req``.
+2. ``mshr_floor_store`` checks the same for ``sm_req``. The wrapper clamps the floor at the
+width of the input. It used to clamp it at the width of the MSHR count, so at 4 MSHRs a
+floor of 8 or more counted as 0, and for those values the floor proofs checked nothing.
+
+Prefetch requests
+~~~~~~~~~~~~~~~~~
+
+The four proofs whose names end in ``_pf`` or ``_cover`` leave the prefetch request
+(``pf_req_valid``, ``pf_req_thread``, ``pf_req_line``) free in every cycle. The other MSHR
+proofs tie ``pf_req_valid`` low. The wrapper marks the MSHR that a grant takes, which is
+the one that was free in the grant cycle and holds the granted line in the next cycle, and
+moves the mark to the fill buffer that takes the MSHR over. From the marks and the thread
+of each valid MSHR it counts D(t), P(t) and H(t) of the accounting rules (interface
+specification, section MSHR accounting).
+
+``mshr_unique_pf`` and ``mshr_target_pf`` are ``mshr_unique`` and ``mshr_target`` with the
+free request, so loads can merge into prefetch MSHRs that have no target. ``mshr_floor_pf``
+is ``mshr_floor`` with the free request at ``MSHR_FLOOR`` 1, where a load counts as below
+the floor while D(t) is below it. At 4 MSHRs a floor of 2 reserves every MSHR that a grant
+would leave free, so no prefetch would ever be granted and the proof would pass without
+one. ``mshr_floor_pf`` also asserts the prefetch rules below. The other two leave them out
+to save time. With the rules, ``mshr_unique_pf`` took 214 s and ``mshr_target_pf`` 199 s
+in one run of four proofs at once, and without them 122 s and 121 s in a run of two at
+once.
+
+* ``occ`` reads H(t), and the internal demand count ``dem`` reads D(t), for both threads.
+* A grant comes only with a request and never with a store miss request. Its line is held
+  by no MSHR or fill buffer and allocated by neither pipe in that cycle. In the next cycle
+  exactly one MSHR holds it, for the requested thread.
+* After the grant, counting the pipes' allocations of the grant cycle and not the MSHRs
+  freed at its edge, the free MSHRs number at least R(0) + R(1), H(t) is at most N - F,
+  and the other thread's fair-share window was closed.
+* Every acquire of a marked MSHR is a GetS, and ``pf_sent`` shows exactly the acquires of
+  marked MSHRs taken on the channel, per thread.
+* The window of a thread opens only at the end of a cycle in which a demand miss of that
+  thread is refused: a load that may allocate is answered ``LW_MK_REFUSED``, or a store
+  miss request is not taken. A refused prefetch therefore never opens it by itself.
+
+``mshr_pf_cover`` combines the floor and target environments at floor 1 and must reach
+every cover within its depth. An unreached cover fails the run. It covers:
+
+* a prefetch grant, and a prefetch refused with no load or store miss request in the
+  cycle and its line held nowhere,
+* a GrantAck for a marked line,
+* a load below its floor, on either pipe, while its thread holds a prefetch MSHR,
+* the ghost target answered after merging into a marked MSHR or fill buffer, and after
+  merging in the cycle of the last beat of a marked line,
+* a load that may allocate, on either pipe, answered data from a marked fill buffer in the
+  cycle in which that buffer installs its line.
+
+A load cannot become a target in the install cycle of a prefetch fill, because the
+install waits for both beats and the load then finds its bytes in the buffer. The last
+merge that can leave a prefetch fill with a target is the one in the cycle of its last
+beat, which the cover reaches and ``mshr_target_pf`` checks up to its GrantAck.
 
 LSQ
 ---
@@ -330,21 +393,27 @@ it failed on the RTL it was first run on (see below). A first bug planted for
 ``mshr_floor`` (no reserve kept for the other thread) was not caught, and the reason is
 given under the last heading.
 
-========================= ============ =========================================== ==============
-Mutant                    Proof        Change                                      Result
-========================= ============ =========================================== ==============
-mshr_store_dup_line       mshr_unique  store miss ignores MSHRs holding its line   killed, 7 s
-mshr_answer_kept          mshr_target  a late answer does not retire its target    killed, 44 s
-mshr_answer_after_install mshr_bound   a target is answered only after the install killed, 14 s
-mshr_answer_fb0_only      mshr_bound   only fill buffer 0 answers targets          killed, 24 s
-mshr_flush_kept           mshr_bound   a flush leaves the MSHR's targets live      killed, 9 s
-mshr_floor_unclamped      mshr_floor   the floor is not clamped to ``MSHRS/2``     killed, 12 s
-sq_oldest_store           lsq_forward  the lowest older overlapping slot wins      killed, 26 s
-sq_shift_reversed         lsq_value    forwarded bytes shifted the wrong way       killed, 19 s
-csb_mask_dropped          csb_once     a new CSB line records no byte mask         killed, 4 s
-csb_merge_ored            csb_value    a merge ORs the new bytes into the old ones killed, 8 s
-pipe_flush_ignored        pipe_latency S4 answers a load flushed in S4             killed, 2 s
-========================= ============ =========================================== ==============
+========================== ============== =========================================== ============
+Mutant                     Proof          Change                                      Result
+========================== ============== =========================================== ============
+mshr_store_dup_line        mshr_unique    store miss ignores MSHRs holding its line   killed, 7 s
+mshr_answer_kept           mshr_target    a late answer does not retire its target    killed, 44 s
+mshr_answer_after_install  mshr_bound     a target is answered only after the install killed, 14 s
+mshr_answer_fb0_only       mshr_bound     only fill buffer 0 answers targets          killed, 24 s
+mshr_flush_kept            mshr_bound     a flush leaves the MSHR's targets live      killed, 9 s
+mshr_floor_unclamped       mshr_floor     the floor is not clamped to ``MSHRS/2``     killed, 12 s
+sq_oldest_store            lsq_forward    the lowest older overlapping slot wins      killed, 26 s
+sq_shift_reversed          lsq_value      forwarded bytes shifted the wrong way       killed, 19 s
+csb_mask_dropped           csb_once       a new CSB line records no byte mask         killed, 4 s
+csb_merge_ored             csb_value      a merge ORs the new bytes into the old ones killed, 8 s
+pipe_flush_ignored         pipe_latency   S4 answers a load flushed in S4             killed, 2 s
+mshr_pf_dup_line           mshr_unique_pf a prefetch ignores MSHRs holding its line   killed, 6 s
+mshr_floor_counts_prefetch mshr_floor_pf  the floor counts prefetch MSHRs             killed, 25 s
+mshr_pf_reserve_ignored    mshr_floor_pf  a prefetch needs one free MSHR, not the     killed, 21 s
+                                          floor reserves
+mshr_pf_refusal_opens      mshr_floor_pf  a refused prefetch opens its thread's       killed, 15 s
+                                          fair-share window
+========================== ============== =========================================== ============
 
 The whole target took 1 minute 36 seconds. For each entry caught by an abc proof the
 replay of the abc counterexample through ``smtbmc`` reported a failed assertion and wrote a
@@ -352,6 +421,13 @@ trace (``engine_0/trace.vcd`` in the run folder). The wait bound failed for
 ``mshr_answer_after_install`` (step 11) and ``mshr_answer_fb0_only`` (step 12), the
 freed-slot check for ``mshr_flush_kept`` (step 3), and the load floor check for
 ``mshr_floor_unclamped`` (step 3).
+
+The last four entries came with the prefetch proofs and were run by themselves, two at a
+time on two cores, with the times above. The abc replay reported the reserve check of a
+grant failing at step 2 for ``mshr_pf_reserve_ignored``, the window check at step 2 for
+``mshr_pf_refusal_opens`` and the load floor check at step 5 for
+``mshr_floor_counts_prefetch``. ``mshr_pf_dup_line`` failed the unique-line assertion at
+step 2. No entry plants a fault for ``mshr_target_pf`` or ``mshr_pf_cover``.
 
 Because ``mshr_floor_store`` has no entry, its abc version was also run once on a scratch
 copy of the RTL in which a store miss may no longer take a held slot (the fix described
@@ -393,12 +469,19 @@ Not covered
   target is bounded only from its completed fill, only to depth 14 and only at 2 fill
   buffers with 2 targets. The default sizes rely on the checker in simulation.
 * The MSHR floor proofs hold the floor constant. A floor changed at run time is not
-  covered.
+  covered. ``mshr_unique_pf`` and ``mshr_target_pf`` leave the floor free, and
+  ``mshr_floor_pf`` and ``mshr_pf_cover`` run at floor 1 only.
+* The training events (``trn_valid_s3``, ``trn_useful_s3``) and ``inst_pf`` are not
+  checked. The window check is one-sided. It does not show that a demand miss refused
+  below its cap opens the window, nor that one refused at its cap does not.
+* The prefetch marks follow a grant through the line it names, so they rely on unique
+  lines, which only ``mshr_unique_pf`` proves. The prefetch proofs have no checker twin.
 * Fill-buffer uniqueness and uniqueness between an open MSHR and a fill buffer are not
   asserted.
 * At 4 MSHRs the cap of ``MSHRS - MSHR_FLOOR`` alone keeps the floor. A planted bug that
   zeroed the other thread's reserve was not caught by ``mshr_floor``, so that term of the
-  rule is not exercised at this size.
+  rule is not exercised at this size for demand misses. The reserves of the prefetch rule
+  are checked by ``mshr_floor_pf``, which caught ``mshr_pf_reserve_ignored``.
 * The LSQ proofs check forwarding only. ``order_replay``, the order-violation search, the
   atomic hand-off and the release of younger loads after an atomic answer are not checked.
   No cover property shows that an atomic reaches its commit within the depth.
