@@ -152,37 +152,7 @@ between the MSHR file and the agent is the GrantAck taken on the release channel
 the same rule. A GrantAck taken in cycle t frees a fill buffer for cycle t+1, the held
 first beat leaves in t+1, and the second beat, waiting on the channel, is taken in t+2.
 
-Each of these assertions was shown to fire on a deliberate test bug in a copy of the RTL,
-never committed. The table gives the tests that failed and the first check that stopped
-them. ``tb_mshr`` and ``tb_evict`` ran where they hold the changed unit.
-
-============================ ========================================= ======================
-Deliberate test bug          Test                                      Failure seen
-============================ ========================================= ======================
-fill buffer freed one cycle  ``tb_mshr``, ``miss_refill``,             ``a_fb_free_after_gack``
-after the rule               ``grant_hold_data``, ``grant_hold_rack``,
-                             ``grant_hold_upgrade``
-                             ``grant_hold_data`` paused                second beat in cycle
-                                                                       107, expected 106
-fill buffer freed when its   the same five                             ``a_fb_busy_until_gack``
-GrantAck is loaded, before   ``grant_hold_data`` paused                ``gnt_ready`` high
-the channel takes it                                                   while the first beat
-                                                                       is held
-``gnt_ready`` low for one    ``tb_evict``, ``grant_hold_data``,        ``a_gnt_ready_when_empty``
-cycle after a held message   ``grant_hold_rack``,
-leaves                       ``grant_hold_upgrade``,
-                             ``grant_hold_unexpected``
-                             ``grant_hold_data`` paused                second beat in cycle
-                                                                       107, expected 106
-GrantAck handshake given to  ``tb_evict``, ``random_s1``,              ``a_gack_taken_on_channel``
-the MSHR file for any        ``grant_hold_rack``
-message the release channel
-takes
-============================ ========================================= ======================
-
-With the third bug ``miss_refill`` passed. With the fourth ``grant_hold_data``,
-``miss_refill``, ``evict_writeback`` and ``probe_cross_acquire`` passed, so only the
-checker sees that bug in them.
+Each of these assertions was seen to fire on a deliberate test bug in a copy of the RTL.
 
 The L1 must not acquire a line while it still owes a release of it, and the testbench sees
 such an acquire in five ways:
@@ -223,48 +193,11 @@ its grant, of a ReleaseData behind an outstanding acquire and of a ReleaseData o
 not written since its grant fire on faulty sequences and stay quiet on legal ones. It gives
 the write windows by hand, because its spare L2 model has no core behind it.
 
-The two write-window checks were also run once in the full testbench, on a copy whose L2
-model sees an extra GetS or ReleaseData that the block never receives. The extra acquire
-of a line written by a store stopped the run with the first check, and the extra
-ReleaseData of a line granted in E and never written with the second. The same copy
-without the extra message passed both tests.
-
-These checks were also run against deliberate test bugs, each applied to a copy and never
-committed. The first is in the RTL: an MSHR sends its acquire while a write-back entry
-holds its line. The second adds to it, in the testbench, the removal of the check of an
-acquire while the ReleaseData is pending, so that the checks behind it are reached.
-"Paused" runs add ``+design_asserts_off``, and seed k of a test listed with ``+seed=B``
-is B * 1000 + k for both generators, as in ``make regress``.
-
-============================ ========================================= ====================
-Deliberate test bug          Test                                      Failure seen
-============================ ========================================= ====================
-acquire while a write-back   ``evict_writeback``,                      ``a_acq_not_in_wbb``
-entry holds the line         ``same_set_double_miss``, ``random_s1``,
-                             ``random_s3``
-                             the same four and ``random_s2``,          acquire while the
-                             ``random_s4``, paused                     release is pending
-                             ``random_s1`` seed 2, paused              ReleaseData behind
-                                                                       an outstanding
-                                                                       acquire
-                             ``random_s1`` seeds 1 and 3 to 12,        acquire while the
-                             ``random_s3`` seeds 1 to 12, paused       release is pending
-and the pending-release      ``same_set_double_miss``, ``random_s1``,  acquire of a line
-check removed                ``random_s3``, ``random_s1`` seeds 10     granted in M with no
-                             and 12, ``random_s3`` seeds 1 to 8 and    ReleaseData
-                             10 to 12, paused
-                             ``random_s1`` seeds 2, 4, 5, 7, 8, 9      ReleaseData behind
-                             and 11, ``random_s3`` seed 9, paused      an outstanding
-                                                                       acquire
-============================ ========================================= ====================
-
-With the first bug, ``dropped_release_pending_miss``, ``probe_cross_release``,
-``victim_pending_store``, ``victim_takes_upgrade_way``, ``sc_fail_evict``,
-``lrsc_evict_refill``, ``order_evict`` and ``spike_workset`` passed, so none of them
-catches that bug on its listed seed. With the second, ``evict_writeback``
-and ``random_s1`` seeds 1, 3 and 6 passed paused, so the load values and the final image
-did not show the bug there. No run was shown to reach the check of an acquire before a
-ReleaseAck with a probe of the line in flight, which only ``l2_link_checks`` shows failing.
+On a copy of the RTL in which an MSHR sends its acquire while a write-back entry holds its
+line, ``evict_writeback``, ``same_set_double_miss``, ``random_s1`` and ``random_s3`` failed,
+and eight other top-level tests passed. No run was shown to reach the check of an acquire
+before a ReleaseAck with a probe of the line in flight, which only ``l2_link_checks`` shows
+failing.
 
 Directed tests can hold a probe or a grant back until a given cycle (``probe_at`` and
 ``grant_not_before`` in the L2 model). The cycle named is the first cycle the message is
@@ -663,27 +596,6 @@ hot_line_fence_banks           the eager and late cases of ``hot_line_fence`` wi
                                the store buffer checker)
 ============================== =================================================================
 
-Before the commit slot rule and the pipelined drain were built, ``commit_order`` and
-``random_c1`` failed on the rule and the three new throughput tests on their figures (0.207,
-0.416 and 0.379 stores per cycle). With both built, all of them pass. The other tests were
-shown to fail for the reason they check by one deliberate test bug each, applied to a copy of
-the testbench and never committed:
-
-====================================== ================================ =====================
-Deliberate test bug                    Test                             Failure seen
-====================================== ================================ =====================
-no SFENCE.VMA after the remap          ``utlb_sfence``                  stale word read back
-no SFENCE.VMA after D is cleared       ``utlb_dirty``                   store done where the
-                                                                        model expects a fault
-L2 keeps its old copy on ProbeAckData  ``probe_during_partial_drain``,  L2 word differs from
-                                       ``victim_takes_upgrade_way``,    the model
-                                       ``store_miss_after_load_fill``
-last grant beat with one byte flipped  ``merge_last_beat``              load value differs
-                                                                        from the model
-walker answers the next PPN            ``utlb_walk``                    load value differs
-                                                                        from the model
-====================================== ================================ =====================
-
 Ordering hazard tests
 ---------------------
 
@@ -1032,10 +944,8 @@ Litmus test lists
 ``make test`` runs ``litmus_model`` and the short list ``dv/tests/litmus.txt``: one test
 per shape family (the shape with and without fences), 12 iterations per shape and
 placement, on fixed seeds. ``make litmus`` runs the model check and the long list
-``dv/tests/litmus_long.txt`` outside CI, with 150 iterations per shape and placement. In
-``make test`` with two jobs on a loaded machine, each short run took 11 to 20 s and the
-testbench build about three minutes. The short AMO and LR/SC runs (``litmus_amo``,
-``litmus_lrsc``) pass, and so do their long versions in ``make litmus``.
+``dv/tests/litmus_long.txt`` outside CI, with 150 iterations per shape and placement. The
+AMO and LR/SC shapes run as ``litmus_amo`` and ``litmus_lrsc``.
 
 Litmus results
 ~~~~~~~~~~~~~~
@@ -1070,13 +980,8 @@ block may produce them:
   threads' stores to drain out of program order in overlapping windows.
 
 The planted bug ``m035`` (``dv/mutants/table.tsv``) drops the ordering notification of
-probes. Its row names ``order_probe``, which kills it on every seed tried. ``litmus_corr``
-also catches it: CoRR in the cross placement reads r0=1 r1=0 in iteration 1 of its fixed
-seed. That catch is rare. In 40 cross iterations per seed, seed 44 failed
-twice and seeds 7 and 9 never, and the pair placement and CoRR with fences never failed.
-No other shape was run against it. Before the first issue of a litmus access was delayed
-at random, 60 iterations per placement of CoRR, and of MP and IRIW with fences, did not
-catch it.
+probes. Its row names ``order_probe``. ``litmus_corr`` also catches it on its fixed seed,
+where CoRR in the cross placement reads r0=1 r1=0, but that catch is rare on other seeds.
 
 Coverage
 --------
@@ -1127,67 +1032,14 @@ which neither the drain nor a probe can meet because the L2 may not probe betwee
 and GrantAck. A full run fails when an excluded point was hit or no longer exists, so the
 list has to follow the RTL.
 
-Before any test was added for coverage, ``make test`` reached every line and 901 of 910
-branches. The seven branches above were excluded and two were closed in the MSHR unit
-benches: a floor above half of the MSHRs, which only the 4-MSHR build clamps, and a
-GrantData beat of another source between the two beats of a grant, which must raise
-``err``. ``amo_refill_drain`` was written for the relock wait and passes, but it does not
-reach the wait. It is kept as a check of an AMO refill beside the other thread's waiting
-store.
+``amo_refill_drain`` was written for the relock wait and does not reach it. It is kept as a
+check of an AMO refill beside the other thread's waiting store. ``make test`` prints the
+figures of every file, and the README gives the whole design's.
 
-Measured by ``make test`` on the design as it stands, after exclusions:
+Coverage costs about a fifth more CPU time.
 
-========================== ================== ================
-File under ``rtl/``        Lines              Branches
-========================== ================== ================
-``amo/lw_amo.v``           43/43 (100.0%)     60/60 (100.0%)
-``amo/lw_amo_alu.v``       14/14 (100.0%)     24/24 (100.0%)
-``amo/lw_amo_port.v``      n/a                24/24 (100.0%)
-``amo/lw_amo_resv.v``      12/12 (100.0%)     16/16 (100.0%)
-``array/lw_array.v``       13/13 (100.0%)     10/10 (100.0%)
-``array/lw_array_tags.v``  32/32 (100.0%)     36/36 (100.0%)
-``array/lw_bank_arb.v``    17/17 (100.0%)     22/22 (100.0%)
-``coh/lw_coh.v``           48/48 (100.0%)     40/40 (100.0%)
-``coh/lw_coh_probe.v``     35/35 (100.0%)     36/36 (100.0%)
-``common/lw_rst_sync.v``   1/1 (100.0%)       2/2 (100.0%)
-``common/lw_sram_1p.v``    n/a                n/a
-``csb/lw_csb.v``           84/84 (100.0%)     48/48 (100.0%)
-``csb/lw_csb_drain.v``     35/35 (100.0%)     56/56 (100.0%)
-``csr/lw_csr.v``           45/45 (100.0%)     38/38 (100.0%)
-``dtlb/lw_dtlb.v``         34/34 (100.0%)     20/20 (100.0%)
-``dtlb/lw_dtlb_addr.v``    7/7 (100.0%)       8/8 (100.0%)
-``dtlb/lw_dtlb_micro.v``   38/38 (100.0%)     22/22 (100.0%)
-``dtlb/lw_dtlb_page_eq.v`` n/a                n/a
-``dtlb/lw_dtlb_port.v``    23/23 (100.0%)     10/10 (100.0%)
-``dtlb/lw_dtlb_sum_eq.v``  n/a                n/a
-``dtlb/lw_dtlb_walk.v``    31/31 (100.0%)     26/26 (100.0%)
-``evict/lw_evict.v``       16/16 (100.0%)     30/30 (100.0%)
-``evict/lw_evict_wbb.v``   44/44 (100.0%)     48/48 (100.0%)
-``lsq/lw_lq.v``            85/85 (100.0%)     40/40 (100.0%)
-``lsq/lw_lq_search.v``     66/66 (100.0%)     22/22 (100.0%)
-``lsq/lw_lsq.v``           n/a                n/a
-``lsq/lw_lsq_ctrl.v``      7/7 (100.0%)       6/6 (100.0%)
-``lsq/lw_sq.v``            71/71 (100.0%)     48/48 (100.0%)
-``lsq/lw_sq_fwd.v``        27/27 (100.0%)     14/14 (100.0%)
-``lsq/lw_st_pipe.v``       39/39 (100.0%)     10/10 (100.0%)
-``lw_top.v``               n/a                n/a
-``mshr/lw_fill_buffer.v``  97/97 (100.0%)     72/72 (100.0%)
-``mshr/lw_mshr.v``         9/9 (100.0%)       6/6 (100.0%)
-``mshr/lw_mshr_alloc.v``   125/125 (100.0%)   53/53 (100.0%)
-``mshr/lw_mshr_entry.v``   58/58 (100.0%)     72/72 (100.0%)
-``pipe/lw_load_pipe.v``    88/88 (100.0%)     26/26 (100.0%)
-whole RTL                  1244/1244 (100.0%) 945/945 (100.0%)
-========================== ================== ================
-
-Coverage costs about a fifth more CPU time. Back to back with ``JOBS=3`` on the shared 8-core
-machine, ``make test`` took 842 s of CPU time and 9 min 40 s with coverage, and 701 s and
-8 min 55 s with ``COVERAGE=0``. The machine carried other jobs (load average above 30), so
-the wall times are long. Single runs of ``random_s2``, ``spike_workset`` and
-``same_set_double_miss`` took 7% to 12% more CPU time with coverage. The remainder goes to
-the larger builds, which were not timed apart.
-
-Run time on two cores
----------------------
+Build order
+-----------
 
 ``make test`` runs its builds and tests on a pool of ``JOBS`` workers. The top-level and
 litmus benches are built first, because all of their runs wait for them. The unit benches
@@ -1200,37 +1052,6 @@ build skips about 20 s of compiler time. ``tb_csb`` is built at ``-O1`` and ever
 bench at ``-O0``, because its run took 177 s at ``-O0`` and 29 s at ``-O1``. The litmus
 bench holds four copies of ``lw_top``, and Verilator emits each copy's logic as functions of
 its own, so it is the slowest build.
-
-We measured ``make test`` with ``taskset -c 6,7 make test JOBS=2`` on the shared 8-core
-machine, which carried other jobs at a load average of 5 to 13, so the times vary by about a
-tenth between runs. A build time covers Verilator and the C++ compiler, both with two jobs,
-beside the other worker. A test time covers its run only. The whole target took 1027 s, and
-1326 s before the runtime objects were shared, the testbench sources were left out of line
-coverage and ``tb_csb`` was built at ``-O1``.
-
-The five slowest builds:
-
-============= ==========
-Bench         Build time
-============= ==========
-``tb_litmus`` 457 s
-``tb_top``    268 s
-``tb_csb``    140 s
-``tb_array``  79 s
-``tb_lsq``    64 s
-============= ==========
-
-The five slowest tests:
-
-=============== ========
-Test            Run time
-=============== ========
-``litmus_lb``   56 s
-``litmus_corr`` 54 s
-``litmus_iriw`` 53 s
-``litmus_2p2w`` 51 s
-``litmus_sb``   48 s
-=============== ========
 
 Planted bugs
 ------------
@@ -1257,27 +1078,8 @@ and could change the product arm (``m045`` today). A row whose line cannot be sp
 builds alone too, and ``scripts/mutants.py run --alone IDS`` builds the named rows alone.
 A survivor listed as equivalent is proved on a copy with only its own row applied.
 
-We ran nine rows both ways on two cores, with ``make mutants MUTANTS="ROWS"`` and with
-``make mutants MUTANTS="--alone ROWS"``, and each row got the same verdict and the same kind
-of kill from both:
-
-======== ========= ========================================= ======================
-Row      Kind      Test                                      Verdict, both builds
-======== ========= ========================================= ======================
-``m002`` control   ``tb_pipe``                               killed (unit bench)
-``m053`` control   ``tb_array``                              proved equivalent
-``m048`` control   ``lrsc_other_store``                      killed (top-level)
-``m018`` datapath  ``tb_lsq``                                killed (unit bench)
-``m017`` datapath  ``tb_evict`` in the four-state simulator  killed (unit bench)
-``m084`` datapath  ``st_ld_violation`` (input connection)    killed (top-level)
-``m063`` handshake ``tb_csb``                                killed (unit bench)
-``m057`` handshake ``tb_array``                              killed (unit bench)
-``m052`` handshake ``store_throughput``                      killed (top-level)
-======== ========= ========================================= ======================
-
-The nine rows took 481 s on the shared builds and 975 s built alone. ``m063`` was then a fault
-in the round robin's fallback search over all of a thread's entries, before it moved to the
-pick's ready mask.
+Nine rows of every kind were run both ways, shared and built alone, and got the same
+verdicts.
 
 Verilator stops a run at the first failing check, both at a testbench ``$fatal`` and at a
 failed assertion of a bound checker. The four-state simulator stops at ``$fatal`` but runs on
@@ -1301,7 +1103,8 @@ rows is made up to three from its other lines.
 
 ``scripts/mutants.py count`` prints the rows of each file by kind and exits 1 when a file has
 no row of a kind it has lines of, or fewer than three rows. On the table as it stands it exits
-1 for three files, and no draw has yet made them up:
+1 for six files. The three files of the prefetcher unit have no rows yet, and no draw has made
+up the other three:
 
 * ``lw_mshr.v`` holds two rows and no handshake row, since its handshake row ``m100`` left the
   table.
@@ -1347,32 +1150,8 @@ Both targets take the simulator commands from make, and the script stops with an
 when it is run without them. Hunt runs no baseline, so a test that fails on the unmutated
 tree would be taken as a kill. Each test named should first pass ``make test``.
 
-We ran the two targets and ``make test`` with ``JOBS=1`` on a build folder of their own:
-
-==== ================= ===================================================== =======
-Run  Target            Outcome                                               Time
-==== ================= ===================================================== =======
-1    ``make mutants``  0 killed, 9 proved equivalent, "no row left to kill", 1,092 s
-                       passed
-2    ``make hunt``     ``m076`` killed (checker) in ``random_a2_s606007``    180 s
-3    ``make hunt``     ``random_a2_s606007`` passed on both rows, ``m057``   576 s
-                       killed by ``tb_array`` and ``m098`` by ``tb_mshr``
-4    ``make test``     both tests and the coverage check passed              214 s
-==== ================= ===================================================== =======
-
-The runs set these variables:
-
-1. ``MUTANTS="m023 m026 m044 m045 m053 m067 m079 m082 m129"``, the nine rows proved
-   equivalent.
-2. ``MUTANTS=m076 TESTS="random_a2_s606007 random_a2 random_s3"``. The first test stopped at
-   the eviction checker's ``a_vic_invalid_first``, so the other two did not run.
-3. ``MUTANTS="m057 m098" TESTS="random_a2_s606007 tb_array tb_mshr"``.
-4. ``TESTS="tb_csr hit_latency"``, after the change to the Makefile.
-
-The nine equivalent rows took 263 s of shared builds, 52 s of baseline and 776 s for the
-rows, among them ``m045`` built alone. Each log of ``random_a2_s606007`` shows the run on seed
-606007 and its line ``PASS random_a2`` where it passed. No four-state test was run, so the
-four-state paths of both targets have not been run with the commands passed to the runner.
+No four-state test has been run through ``make hunt`` since it passes the simulator
+commands to the runner.
 
 A row that no test kills is proved equivalent, waived, or listed as a weakness of the
 testbench, with its reason in ``dv/mutants/resolved.tsv``. At most two rows may be waived or
@@ -1404,10 +1183,8 @@ status line gives "not proved equivalent", and the row stays open. The Yosys pro
 with an error at a memory that reaches ``equiv_induct`` (the tag memory in
 ``lw_array_tags``), and that is counted as not proved.
 
-This method did not finish on three rows. With ``equiv_struct`` it still left 25,957 pairs
-to ``equiv_simple`` on ``m026`` and 3,931 on ``m082`` after several minutes, and ``m067``
-had not finished ``equiv_simple`` at the scope of the whole DTLB after ten minutes. These
-rows name ``abc`` in their last column and are proved with a sequential miter instead:
+This method does not finish on ``m026``, ``m067`` and ``m082``. These rows name ``abc`` in
+their last column and are proved with a sequential miter instead:
 
 * Each side is mapped to gates after ``async2sync``. Every register is given the initial
   value zero, and x constants and undriven nets are tied to zero on both sides alike.
@@ -1427,78 +1204,23 @@ Every Yosys and ABC run of either prover is stopped after ``PROOF_TIMEOUT`` (1,2
 stopped run is not proved.
 
 ``m067`` is proved at the ports of the whole DTLB, not of the micro unit, because the
-mutant's ``thread_s2`` output is 1 instead of 0 from reset until the first lookup. An earlier
-eqy proof passed that row at the micro unit's ports, because eqy does not judge the value
-that an asynchronous reset loads.
+mutant's ``thread_s2`` output is 1 instead of 0 from reset until the first lookup.
 
 ``python3 scripts/mutants.py prove ID`` runs a row's proof alone, with ``--scope`` and
-``--prover`` to try another. To see that the miter fails where it should, we ran it on four
-killed rows, two of them reset values that only the bound checkers stop:
-
-======== ========================= ============================================= ==============
-Row      Scope                     Fault                                         Verdict
-======== ========================= ============================================= ==============
-``m065`` ``dtlb:lw_dtlb``          the DTLB's S2 valid set by reset              not equivalent
-``m101`` ``mshr:lw_mshr_alloc``    thread 0's fair-share window set by reset     not equivalent
-``m025`` ``lsq:lw_lq_search``      ``&&`` to ``||`` in a notification flag       not equivalent
-``m051`` ``array,common:lw_array`` a macro's set select stuck at 1               not equivalent
-======== ========================= ============================================= ==============
-
-ABC found each difference in the first frame. ``m051`` is seen only at the cut macro's
-address, so it also shows that the macro inputs are compared.
-
-``make mutants MUTANTS="m026 m067 m082"`` on two cores (``JOBS=1``) proved all three. The row
-time includes the row's simulation run, and the step times are taken from the times at which
-each run wrote its output:
-
-======== ======== ========== ====== ===== ==========================
-Row      Row time Read sides Miter  ABC   Registers in the miter
-======== ======== ========== ====== ===== ==========================
-``m026`` 193 s    91 s       69 s   20 s  19,920
-``m067`` 269 s    12 s       14 s   241 s 7,867
-``m082`` 98 s     21 s       18 s   46 s  219
-======== ======== ========== ====== ===== ==========================
+``--prover`` to try another. The miter reported "not equivalent" on four killed rows
+(``m065``, ``m101``, ``m025`` and ``m051``), two of them reset values that only the bound
+checkers stop, and ``m051`` is seen only at a cut macro's address.
 
 ``make mutants`` prints, per unit, how many rows a top-level test killed, how many a unit
 testbench killed, and how many were stopped first by an assertion of a bound checker
 (``dv/checkers``), whatever the test. Checker stops are frequent in top-level tests, because
 the checkers see a fault inside the block before its effect reaches the models.
 
-The table below gives the outcome of the 123 rows as ``make mutants`` printed it in the
-last full run, on the shared builds, in ``taskset -c 2,3 bash .ci/run`` on commit 4626672.
-Row ``m100`` left the table because the late-answer fix removed its line, and rows ``m116``,
-``m117`` and ``m120`` because the shared S1 address unit and the drain's lowest-index
-function removed theirs. ``m059`` survived ``random_s3`` once the timing work had changed that
-run's traffic, then ``random_a2`` once the hot line hold and the DTLB compare had changed it
-again, and now names ``random_s4``, whose reference model reads a wrong load value. Rows
-``m109`` to ``m123`` were drawn on the lines of the hot line hold and the sum-equality compare,
-and ``m125`` to ``m131`` on those of the shared S1 address unit and the lowest-index function
-(``mutants.py draw --changed``). ``m124`` removes the hot line hold for
-``hot_line_fence_banks``. Of the 114 rows not proved equivalent, 112 (98.2%) are killed. The
-target took 984 s on two cores: 262 s for the shared builds, 124 s for the baseline and 598 s
-for the rows. Every proof of an equivalent row judges reset values.
-
-The round robin of the drain's pick has since been rewritten on the lowest-index function.
-Row ``m063`` moved to the thread compare
-of the pick's ready mask, and ``m132`` was drawn on the pick's changed lines. At its new line
-``m063`` swaps the two threads' round robins, which changes only the thread that takes the
-first turn after reset, and ``tb_csb`` passed on it. The store buffer checker now asserts
-that a round-robin take is an entry of the thread whose turn it is
-(``a_drain_turn_owns_entry``). ``make mutants MUTANTS="m063 m129 m132"`` then killed ``m063``
-by that assertion and ``m132`` in ``tb_csb``, and proved ``m129`` equivalent with the round
-robin's indices and the D0 index left unmatched.
-
-Rows ``m133`` and ``m134`` were drawn on the grant holding register's lines of ``lw_coh``
-(``mutants.py draw --changed``, which found no datapath line among them). Rows ``m135`` to
-``m137`` were planted by hand in the same logic: a held ReleaseAck that waits for a fill
-buffer like a grant, a message taken straight on while the register still holds one, and a
-held beat whose data is taken from the channel instead of the register.
-``mutants.py hunt`` ran the six grant tests, ``miss_refill`` and ``random_s1`` on each, in
-that order. Each row failed the first grant test that reaches its fault, at an assertion
-of the agent's checker: ``m133``, ``m134`` and ``m137`` in ``grant_hold_data``, ``m135`` in
-``grant_hold_rack`` and ``m136`` in ``grant_hold_unexpected``. The checker stops the run
-before the tests' own checks are reached, so those checks were not seen failing on these
-rows.
+Rows ``m109`` onward were drawn on changed lines (``mutants.py draw --changed``), except
+``m124``, which removes the hot line hold for ``hot_line_fence_banks``, and ``m135`` to
+``m137``, which were planted by hand in the grant holding register of ``lw_coh``. The store
+buffer checker's ``a_drain_turn_owns_entry`` kills ``m063``, which swaps the two threads'
+round robins and changes only the first turn after reset.
 
 The table below is the outcome of the 129 rows as ``make mutants`` printed it in
 ``.ci/run`` on a clean clone of commit 9f23121, on eight cores. Of the 120 rows not proved
@@ -1534,15 +1256,12 @@ model refuses every one of those SCs, and the test fails unless the model judged
 Row ``m035``, which drops the probe's ordering notification, is killed by ``order_probe``.
 
 Row ``m124`` never starts the hot line hold and names ``hot_line_fence_banks``. ``make
-mutants`` counts it as killed by a checker,
-because the store buffer checker's model of the hold (``a_hold_keeps_other_thread_back``)
-stopped the run in its first case. The same build run with ``+design_asserts_off`` fails on
-the test's own check in 14 of the 224 cases, with the FENCE accepted 77 to 158 cycles after the
-store's commit, all with the bank held 12 cycles in 13. In a copy of the checker without the
-hold model's assertion, the bound assertion (``a_hot_line_bound``) stopped the run in the late
-cases of that period and not in the eager ones. It leaves out the cycles in which a drain stage
-waits for a bank grant, which is the likely reason. ``hot_line_fence`` passes on the row with
-every assertion on.
+mutants`` counts it as killed by a checker, because the store buffer checker's model of the
+hold (``a_hold_keeps_other_thread_back``) stops the run in its first case. With
+``+design_asserts_off`` the test's own check fails in 14 of the 224 cases, with the FENCE
+accepted 77 to 158 cycles after the store's commit, all with the bank held 12 cycles in 13.
+The bound assertion (``a_hot_line_bound``) leaves out the cycles in which a drain stage waits
+for a bank grant. ``hot_line_fence`` passes on the row.
 
 Random regression
 -----------------
@@ -1562,41 +1281,14 @@ example ``random_s3_s303017 +test=random_s3 +seed=303017 +sim_seed=303017``, and
 known-issue list. The runner takes ``+sim_seed`` off the arguments and uses it as the
 simulator's seed in place of ``SEED``.
 
-Before ``make regress`` existed, every top-level test ran on simulator seed 1. On most
-other seeds every random test stopped at the first rising edge, before reset was
-released, on a reset assertion of a bound checker (in the CSB or the DTLB). A reset
-synchronizer whose output starts low gives its flops no reset edge in simulation, so they
-clear only at that first edge. ``tb_litmus`` already skipped the checkers there, and
-``tb_top`` now does the same.
+``tb_top`` skips the bound checkers' assertions until just after the first rising edge,
+because a reset synchronizer whose output starts low gives its flops no reset edge in
+simulation, so they clear only at that edge.
 
-``make regress`` with ``JOBS=3`` gave the counts below for the random tests. They ran
-before the ROB id limit described next was added to the core model. The failing seed
-passes with it and stays in the test list as ``random_a2_s606007``, and the other seeds
-have not been run again since.
-
-============ ===== ======
-Test         Seeds Passed
-============ ===== ======
-random_s1    50    50
-random_s2    50    50
-random_s3    50    50
-random_s4    50    50
-random_a1    50    50
-random_a2    50    49
-random_c1    50    50
-============ ===== ======
-
-Seed 606007 of ``random_a2`` failed on a testbench fault, and fails the same way on
-simulator seed 1. An atomic of thread 0 waited at the head for the stores ahead of it to
-drain, while random flushes behind it each restarted the core model's ROB ids one above
-the flushed id. The thread then had ids 22 to 174 in flight, more than the 128 operations
-the interface specification allows, so the block and the model squashed different entries
-on a flush from id 25 and the next SQ index differed. The core model now stops dispatching
-a thread whose next id would be 128 or more above its oldest uncommitted one.
-
-The litmus part of that run did not build, because the shared disk was full at the time.
-``make litmus`` was then run on its own with the ROB id limit in place, and all 14 long
-runs passed. The litmus results above come from that run.
+The core model stops dispatching a thread whose next ROB id would be 128 or more above its
+oldest uncommitted one, the limit of the interface specification. ``random_a2_s606007`` is
+kept in the test list for the seed on which that limit was found missing. The README gives
+the counts of the last ``make regress``.
 
 Stride prefetcher tests (planned)
 ---------------------------------
