@@ -1150,8 +1150,8 @@ Both targets take the simulator commands from make, and the script stops with an
 when it is run without them. Hunt runs no baseline, so a test that fails on the unmutated
 tree would be taken as a kill. Each test named should first pass ``make test``.
 
-No four-state test has been run through ``make hunt`` since it passes the simulator
-commands to the runner.
+Both targets have run row ``m017`` on ``tb_evict@four-state`` with the simulator commands
+passed to the runner, and both killed it.
 
 A row that no test kills is proved equivalent, waived, or listed as a weakness of the
 testbench, with its reason in ``dv/mutants/resolved.tsv``. At most two rows may be waived or
