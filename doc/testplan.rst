@@ -1598,73 +1598,122 @@ The litmus part of that run did not build, because the shared disk was full at t
 ``make litmus`` was then run on its own with the ROB id limit in place, and all 14 long
 runs passed. The litmus results above come from that run.
 
-Stride prefetcher tests (planned)
----------------------------------
+Stride prefetcher tests
+-----------------------
 
 The stride prefetcher is specified in the interface specification (section Stride
-prefetcher) but is not in the RTL yet, so none of the tests below exists. They are the
-top-level tests we plan for it. Every existing test keeps both enables at their reset
-value, so the tests that count acquires (``miss_refill``, ``coalesce``, ``store_miss_getm``
-and others) stay exact.
+prefetcher). The tests below are written in ``dv/tb/tb_tests_pf.svh`` and listed in
+``dv/tests/list.txt``. Every other test keeps both enables at their reset value, so the
+tests that count acquires (``miss_refill``, ``coalesce``, ``store_miss_getm`` and others)
+stay exact.
 
-The prefetcher's training and request unit ``lw_pf`` exists and is not wired into the
-block. Its unit bench ``tb_pf`` compares its outputs every cycle with a model written from
-the microarchitecture note (Stride prefetcher), through directed sequences for strides of
-+1, -1, +3 and -5 lines, page ends, DEGREE 1 to 8, LRU replacement, two events a cycle,
-a cleared enable, full queues, requests that wait 32 cycles and reset, and a random phase
-of 60,000 cycles. It fails when any of its 36 cover counters is zero. A copy of the bench
-whose model issues from the highest entry instead of the lowest failed, first in the
-sequence with two events on two pages.
+The prefetcher's training and request unit ``lw_pf`` has its own unit bench ``tb_pf``,
+which compares its outputs every cycle with a model written from the microarchitecture
+note (Stride prefetcher), through directed sequences for strides of +1, -1, +3 and -5
+lines, page ends, DEGREE 1 to 8, LRU replacement, two events a cycle, a cleared enable,
+full queues, requests that wait 32 cycles and reset, and a random phase of 60,000 cycles.
+It fails when any of its 36 cover counters is zero. A copy of the bench whose model issues
+from the highest entry instead of the lowest failed, first in the sequence with two events
+on two pages.
+
+The top-level tests judge the prefetcher at the ports. A GetS counts as unclaimed when no
+load to its line had been issued and was still without its value in the cycle the L2 model
+took the acquire. The directed tests flush nothing, so only a prefetch can send an
+unclaimed GetS. The prefetch counters are read through the CSR port and judged against
+these bounds:
+
+* the sent counter is at least the number of unclaimed GetS and at most the number of GetS;
+* the useful counter is at most the sent counter;
+* a thread that issues no load reads zero in all three counters.
+
+The argument ``+pf=<value>`` writes PF_CTRL through the CSR port after reset, reads it back
+against the clamp rule of DEGREE, and prints the prefetch counters at the end of the test.
+Every target test of the block runs a second time with ``+pf=8181`` (both enables set,
+DEGREE 8), under the name of the test followed by ``_pf``, and is judged against the same
+target as the run without it. These are ``hit_latency``, ``two_loads_per_cycle``,
+``refill_bw``, ``isolation`` (thread 1's prefetcher is on through its storm),
+``grant_fairness`` and the seven ``store_throughput`` tests of the measured results.
 
 ============================ ===================================================================
 Test                         Scenario and the check that judges it
 ============================ ===================================================================
-pf_dense_stream              one thread streams dense 8-byte unit-stride loads over 64 KiB
-                             against the 24-cycle L2, once with the prefetcher off and once
-                             on at DEGREE 8. The load rate counted on the response ports in
-                             the steady window must reach 1.5 times the rate without it.
-                             Values by the reference model, the sent and useful counters
-                             against the GetS count and the loads answered data
-pf_negative_stride           the same stream descending. Every GetS with no load waiting for
-                             its line must lie in the stream's page below the lines loaded so
-                             far, and the useful counter must rise. Values by the reference
-                             model
-pf_victim_same_cycle         a miss to Y chooses dirty X as its victim in the cycle a prefetch
-                             looks X up, swept over the offsets around that cycle. Judged by
-                             the L2 model's acquire checks (release pending, written since its
-                             grant or granted in M, ReleaseData behind an outstanding acquire,
-                             ReleaseData of an E line not written), the MSHR checker's
-                             ``a_acq_not_in_wbb`` and ``a_acq_not_in_new_wbb``, the values of
-                             later loads of X and the final image
-pf_merge_install             a demand load merges into a targetless prefetch MSHR in the cycle
-                             its last beat is installed, placed as in ``merge_last_beat``.
-                             Judged by the core model's rule of one late answer per miss, the
-                             MSHR checker's target checks (a target never answered, GrantAck
-                             while a target waits) and the watchdog
-pf_probe_cross_ton           probe toN of a line whose prefetch GetS is taken and not yet
-                             granted. Judged by the L2 model's probe answer checks (answer
-                             from the current state, param), the grant answering the acquire
-                             afterwards and the values of later loads
+pf_dense_stream              thread 0 loads every 8-byte word of 64 KiB in order, once with the
+                             prefetcher off and once on at DEGREE 8, each over its own cold
+                             region. The load rate counted from the loads' value cycles over the
+                             middle three quarters of the stream must be at least 1.5 times that
+                             of the off run. The off run must send no unclaimed GetS and leave
+                             the counters at zero. In the on run every unclaimed GetS must lie in
+                             the page of the farthest line loaded so far, beyond it by at most
+                             DEGREE lines, the useful counter must rise, and the counter bounds
+                             hold
+pf_negative_stride           the same stream descending at DEGREE 6. Every unclaimed GetS must lie
+                             in the page of the lowest line loaded so far, below it by at most
+                             DEGREE lines. At least one unclaimed GetS, the useful counter must
+                             rise, and the counter bounds hold
+pf_victim_same_cycle         thread 0 allocates into way 0 only. Dirty line X sits in set 12,
+                             lines 8 to 11 of its page train the prefetcher towards X at DEGREE
+                             1, and a miss to Y in set 12 evicts X. Y's issue is swept over 45
+                             offsets, from 34 cycles before to 10 after the last training load.
+                             X must leave by exactly one ReleaseData and read back the stored
+                             value. The L2 model's acquire checks (release pending, written since
+                             its grant or granted in M, ReleaseData behind an outstanding
+                             acquire) and the MSHR checker's ``a_acq_not_in_wbb`` and
+                             ``a_acq_not_in_new_wbb`` judge every acquire
+pf_merge_install             four misses to lines 0 to 3 of a page, one after another, train the
+                             prefetcher at DEGREE 1, and its GetS for line 4 is held by the L2
+                             model. A demand load of the beat that
+                             comes last is issued with its S3 from three cycles before to four
+                             after the cycle that beat is taken, on each pipe. With S3 at or
+                             before that cycle it must be answered miss, after it data (or a bank
+                             replay). The line is acquired once, the value matches the model and
+                             the useful counter rises by exactly one. Offsets 0 and 1 must occur
+pf_probe_cross_ton           as above, and a probe toN is sent while the prefetch GetS waits. The
+                             answer must be ProbeAck keeping I, the grant must then answer the
+                             acquire and be acknowledged, and a load of the line afterwards must
+                             be answered data with the model's value, the useful counter rising
+                             by exactly one. Four pages
 pf_probe_cross_tos           the same with probe toS
-pf_reserve_refusal           thread 1 holds 12 MSHRs and keeps missing while thread 0's
-                             prefetches are refused, because the 4 free MSHRs are thread 0's
-                             floor reserve (its dropped counter rises). Thread 1's acquires
-                             outstanding on the link must stay above 8 in the 64 cycles after
-                             each refusal, where a fair-share window would hold it to 8
-pf_enable_clear              PF_CTRL is cleared while thread 0 has requests queued and prefetch
-                             MSHRs in flight. The GetS with no load waiting that follow the
-                             write must number at most the thread's MSHR occupancy at the
-                             write, each granted and acknowledged under the L2 model's checks.
-                             Dropped counter, watchdog and values by the reference model
-pf_reset_mid                 reset while prefetch GetS are outstanding, and a load issued in
-                             the first cycle after the release. Judged by the quiet check
-                             during reset, the load taken and answered in that cycle plus 4,
-                             PF_CTRL reading 0x4040 and the prefetch counters zero afterwards,
-                             and the L2 model's checks on the acquires after reset
-random_pf1 to random_pf4     the traffic of ``random_s1`` to ``random_s4`` with both
-                             prefetchers on at random DEGREE. Every check of the reference
-                             model and the L2 model, the final image and the event counters
+pf_reserve_refusal           thread 1 (prefetcher off) misses without pause against a 48-cycle L2
+                             and reaches its cap of 12 acquires outstanding. Thread 0 (DEGREE 8)
+                             trains with four demand misses, three times, so that its prefetches
+                             meet only its floor reserve. Thread 1's acquires outstanding must
+                             stay above 8 in the 300 cycles after each training, where a
+                             fair-share window of thread 0 would hold it to 8, and thread 0's
+                             dropped counter must rise
+pf_enable_clear              thread 0 streams at DEGREE 8 against a 60-cycle L2. Once six
+                             unclaimed GetS have gone out, the stream pauses, PF_CTRL is cleared,
+                             and thread 0's MSHR occupancy is read in the next cycle. The
+                             unclaimed GetS after the write and the rise of the sent counter
+                             after it must each be at most that occupancy, and from 100 cycles
+                             after the write to the end of the resumed stream the sent and
+                             dropped counters must not move
+pf_reset_mid                 both threads load 8-byte words in order at DEGREE 8 against a
+                             150-cycle L2, and the block is reset while two unclaimed GetS wait
+                             for their grants. The
+                             quiet check during reset, a load dispatched in the first cycle after
+                             the release and answered 4 cycles after its issue, a CSR read in
+                             that first cycle, PF_CTRL reading 0x4040 and the six prefetch
+                             counters zero. A stream after the reset must draw an unclaimed GetS,
+                             judged by the L2 model's checks
+random_pf1 to random_pf4     the traffic of ``random_s1`` to ``random_s4`` with both enables set
+                             and a DEGREE per thread drawn from the seed. Every check of the
+                             reference model and the L2 model, the final image and the event
+                             counters, the useful counter at most the sent counter per thread,
+                             and the sum of the sent counters at most the GetS count
 ============================ ===================================================================
+
+Each of the tests above was run once on a copy of the bench with one of its own checks
+inverted or its expected value changed, and failed at that check. The copy is not kept.
+
+``pf_merge_install`` fails and is listed as a known issue. A load whose S3 falls three
+cycles after the last beat of the prefetch's grant is answered data, and the useful
+counter does not rise, although it is the first use of the prefetched line. At offsets 0
+to 2 the counter rises as expected.
+
+The random tests train the prefetcher little, because their addresses are drawn at random
+from a few lines per page. On their listed seeds they sent between 0 and 10 prefetches in
+all and none was useful, so they judge the block's rules with the prefetcher on more than
+the prefetcher itself. The directed tests carry the prefetcher's own checks.
 
 Not covered yet
 ---------------

@@ -151,10 +151,14 @@ task automatic pf_wait_free_get(longint unsigned a, int from, string what, int l
   end
 endtask
 
-// Four misses to lines 0 to 3 of a page, which the prefetcher follows with line 4.
+// Four misses to lines 0 to 3 of a page, which the prefetcher follows with line 4. Each
+// waits for the one before, because loads issued out of order give no steady stride.
 task automatic pf_train4(longint unsigned page);
-  for (int i = 0; i < 4; i++) void'(ld(0, page + longint'(i) * 64, 3));
-  wait_core_idle("prefetch training");
+  for (int i = 0; i < 4; i++) begin
+    tb_op op;
+    op = ld(0, page + longint'(i) * 64, 3);
+    wait_value(op);
+  end
 endtask
 
 // DENSE STREAMS
@@ -419,6 +423,9 @@ task automatic t_pf_reserve_refusal();
   l2.latency = 48;
   l2.jitter = 0;
   core.backoff_max = 0;
+  // Oldest first, so a freed MSHR goes to the head load and the LQ never fills with answered
+  // loads behind a replaying one, which would starve the stream of new misses.
+  core.oldest_first = 1;
   for (int i = 0; i < 1500; i++) void'(ld(1, priv_base(1) + 64'h70_0000 + longint'(i) * 64, 3));
   pf_t1_out_max = 0;
   watching = 1;
@@ -451,6 +458,7 @@ task automatic t_pf_reserve_refusal();
   wait_core_idle("thread 1 stream");
   l2.latency = 24;
   core.backoff_max = 3;
+  core.oldest_first = 0;
 endtask
 
 // CLEARING THE ENABLE
@@ -523,7 +531,7 @@ task automatic t_pf_reset_mid();
   pf_write(64'h8181, "pf_reset_mid");
   first = pf_get_line.size();
   for (int t = 0; t < 2; t++)
-    for (int i = 0; i < 120; i++) void'(ld(t, priv_base(t) + 64'h7C_0000 + longint'(i) * 64, 3));
+    for (int i = 0; i < 960; i++) void'(ld(t, priv_base(t) + 64'h7C_0000 + longint'(i) * 8, 3));
   start = cyc;
   while (1) begin
     int waiting;
@@ -570,7 +578,7 @@ task automatic t_pf_reset_mid();
   pf_write(64'h8181, "pf_reset_mid");
   first = pf_get_line.size();
   for (int t = 0; t < 2; t++)
-    for (int i = 0; i < 64; i++) void'(ld(t, priv_base(t) + 64'h7E_0000 + longint'(i) * 64, 3));
+    for (int i = 0; i < 256; i++) void'(ld(t, priv_base(t) + 64'h7E_0000 + longint'(i) * 8, 3));
   wait_core_idle("stream after reset");
   wait_l2_quiet(64);
   $display("pf_reset_mid: %0d GetS after the reset, %0d with no load waiting", pf_gets_since(first, 0), pf_gets_since(first, 1));
