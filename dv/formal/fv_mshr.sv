@@ -132,6 +132,9 @@ module fv_mshr #(
   logic [1:0] trn_valid_s3;
   logic [1:0] trn_useful_s3;
   logic inst_pf;
+  logic [1:0] pfm_fb_valid;
+  logic [2*SET_W-1:0] pfm_fb_set;
+  logic [5:0] pfm_fb_way;
 
   lw_mshr #(
       .MSHRS       (MSHRS),

@@ -87,6 +87,11 @@ module fv_pipe #(
   logic [SET_W-1:0] hit_set_s3;
   logic [2:0] hit_way_s3;
   logic err_core_if;
+  logic pfm_use_valid;
+  logic [SET_W-1:0] pfm_use_set;
+  logic [2:0] pfm_use_way;
+  logic pfm_use_thread;
+  logic [PA_W-7:0] pfm_use_line;
 
   lw_load_pipe #(
       .PIPE_ID (0),
