@@ -1658,7 +1658,12 @@ pf_victim_same_cycle         thread 0 allocates into way 0 only. Dirty line X si
                              value. The L2 model's acquire checks (release pending, written since
                              its grant or granted in M, ReleaseData behind an outstanding
                              acquire) and the MSHR checker's ``a_acq_not_in_wbb`` and
-                             ``a_acq_not_in_new_wbb`` judge every acquire
+                             ``a_acq_not_in_new_wbb`` judge every acquire. On its seed a
+                             prefetch fetched X back after the write-back for Y issued 8 or
+                             more cycles before the last training load, and none did from 7
+                             cycles before on. Each early offset had Y reported once on the
+                             order violation port, because the prefetch of X evicted Y before
+                             the older training loads had their values
 pf_merge_install             four misses to lines 0 to 3 of a page, one after another, train the
                              prefetcher at DEGREE 1, and its GetS for line 4 is held by the L2
                              model. A demand load of the beat that

@@ -261,13 +261,14 @@ task automatic t_pf_victim_same_cycle();
     longint unsigned page, x, y, v;
     tb_op train[4];
     tb_op ly, lx;
-    int c0, first, rel0, t3;
+    int c0, first, rel0, t3, y_issue, reports;
     page = priv_base(0) + 64'h50_0000 + longint'(d + 34) * 4096;
     x = page + 12 * 64;
     y = priv_base(0) + 64'h58_0000 + longint'(d + 34) * 4096 + 12 * 64;
     make_dirty(0, x + 8, 64'hD1D1_0000 + longint'(d + 34));
     rel0 = l2.rel_data_count.exists(line_of(x)) ? l2.rel_data_count[line_of(x)] : 0;
     first = pf_get_line.size();
+    reports = core.ordv_count[0];
     set_manual(0, 1);
     for (int i = 0; i < 4; i++) train[i] = ld(0, page + longint'(8 + i) * 64, 3);
     ly = ld(0, y, 3);
@@ -280,6 +281,7 @@ task automatic t_pf_victim_same_cycle();
     end
     while (ly.first_issue < 0 || train[3].first_issue < 0) @(negedge clk);
     t3 = train[3].first_issue;
+    y_issue = ly.first_issue;
     set_manual(0, 0);
     wait_core_idle("victim sweep");
     wait_l2_quiet(16);
@@ -291,8 +293,10 @@ task automatic t_pf_victim_same_cycle();
     wait_value(lx);
     v = model.rd_raw(x + 8, 8);
     if (lx.value != v) $fatal(1, "pf_victim_same_cycle: line %h reads %h after its eviction, the model expects %h", x, lx.value, v);
-    $display("pf_victim_same_cycle: miss to Y issued %0d cycles after the last training load, X prefetched again %0s",
-             ly.first_issue - t3, pf_line_free_get(line_of(x), first) ? "yes" : "no");
+    // A prefetch of X that evicts Y before the older training loads have their values gets
+    // Y reported on the order violation port, as for any eviction.
+    $display("pf_victim_same_cycle: miss to Y issued %0d cycles after the last training load, X prefetched again %0s, %0d order reports",
+             y_issue - t3, pf_line_free_get(line_of(x), first) ? "yes" : "no", core.ordv_count[0] - reports);
   end
   csr_write(LW_CSR_WAY_MASK_T0, 64'hFF);
   $display("pf_victim_same_cycle: 45 offsets, X fetched back by a prefetch after its write-back in %0d", seen_free);
