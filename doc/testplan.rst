@@ -1634,6 +1634,32 @@ target as the run without it. These are ``hit_latency``, ``two_loads_per_cycle``
 ``refill_bw``, ``isolation`` (thread 1's prefetcher is on through its storm),
 ``grant_fairness`` and the seven ``store_throughput`` tests of the measured results.
 
+The MSHR side of the prefetcher is exercised by ``tb_mshr`` and ``tb_mshr_small``. Their
+model follows the interface specification (section MSHR accounting) and is compared
+every cycle with the grant, the fair-share windows, the training events, ``pf_sent`` and
+``inst_pf``. Directed phases cover a lone prefetch (installed, marked and acknowledged
+with no target), a demand merge into a prefetch (one useful event), a first use at four
+delays around the install (one of them in the install cycle), loads on both pipes in the
+cycle of a prefetch's last beat, and refusals for a line held by an MSHR, by a fill
+buffer or by a pipe's allocation in the same cycle, beside a store miss, at the floor
+reserves, at the cap and by the fair-share window alone. They also check that neither a
+refused prefetch nor a demand miss refused at its cap opens a window. Three random runs
+of 4,000 cycles add prefetch requests to the mixed traffic. The bench fails when a
+directed case is not reached. ``lw_mshr_checker`` adds ``a_floor_reserves_free`` (the free
+MSHRs cover both floor reserves in every cycle until MSHR_FLOOR is written),
+``a_prefetch_gets_only`` and ``a_prefetch_grant_alone``.
+
+Three deliberate test bugs, each applied to a copy of ``rtl/mshr`` and never to the
+product, were run in ``tb_mshr`` and each made it fail:
+
+=================================================== =============================================
+Deliberate test bug                                 Failure seen
+=================================================== =============================================
+``inst_pf`` ignores a use in the install cycle      ``inst_pf`` 1 for a line already used
+prefetch grant ignores the other thread's window    grant against the reference's window refusal
+every demand refusal opens the window (cap too)     fair-share windows differ from the reference
+=================================================== =============================================
+
 ============================ ===================================================================
 Test                         Scenario and the check that judges it
 ============================ ===================================================================
