@@ -1376,7 +1376,12 @@ pf_victim_same_cycle         thread 0 allocates into way 0 only. Dirty line X si
                              value. The L2 model's acquire checks (release pending, written since
                              its grant or granted in M, ReleaseData behind an outstanding
                              acquire) and the MSHR checker's ``a_acq_not_in_wbb`` and
-                             ``a_acq_not_in_new_wbb`` judge every acquire
+                             ``a_acq_not_in_new_wbb`` judge every acquire. On its seed a
+                             prefetch fetched X back after the write-back for Y issued 8 or
+                             more cycles before the last training load, and none did from 7
+                             cycles before on. Each early offset had Y reported once on the
+                             order violation port, because the prefetch of X evicted Y before
+                             the older training loads had their values
 pf_merge_install             four misses to lines 0 to 3 of a page, one after another, train the
                              prefetcher at DEGREE 1, and its GetS for line 4 is held by the L2
                              model. A demand load of the beat that
@@ -1423,10 +1428,11 @@ random_pf1 to random_pf4     the traffic of ``random_s1`` to ``random_s4`` with 
 Each of the tests above was run once on a copy of the bench with one of its own checks
 inverted or its expected value changed, and failed at that check. The copy is not kept.
 
-``pf_merge_install`` fails and is listed as a known issue. A load whose S3 falls three
-cycles after the last beat of the prefetch's grant is answered data, and the useful
-counter does not rise, although it is the first use of the prefetched line. At offsets 0
-to 2 the counter rises as expected.
+``pf_merge_install`` first failed at the offset where the load's S3 falls three cycles
+after the last beat of the prefetch's grant. The load was answered data from the fill
+buffer after the install, and the useful counter did not rise, although it was the first
+use of the prefetched line. A fill buffer read after the install now counts as a use of
+the installed way, and the test passes at every offset.
 
 The random tests train the prefetcher little, because their addresses are drawn at random
 from a few lines per page. On their listed seeds they sent between 0 and 10 prefetches in
