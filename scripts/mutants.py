@@ -43,6 +43,7 @@ PORT = re.compile(r"^\s*(?P<direction>input|output)\s+(wire\s+|reg\s+)?(?P<range
 CONNECTION = re.compile(r"^\s*\.(?P<port>\w+)\s*\((?P<signal>[A-Za-z_]\w*(\[[^\]]*\])?)\s*\)\s*,?\s*$")
 INSTANCE = re.compile(r"^\s*(\)\s*)?(?P<name>u_\w+)\s*\(\s*$")
 MODULE_USE = re.compile(r"^\s*(?P<module>lw_\w+)\s*(#\s*\(|u_\w+\s*\()")
+ERROR_LINE = re.compile(r"%(error|fatal)|\b(error|fatal):|assertion failed", re.I)
 # Port connections of these files are mutated instead of their expressions.
 STRUCTURAL = {"rtl/lw_top.v", "rtl/lsq/lw_lsq.v"}
 EXEMPT = {"rtl/common/lw_rst_sync.v", "rtl/common/lw_sram_1p.v"}
@@ -585,10 +586,11 @@ def prove(options):
 
 def killer(log):
     # A kill whose first error is an assertion of a bound checker is counted as a checker kill.
-    # The simulator may print a file's name without its folder.
+    # The simulator may print a file's name without its folder. The four-state simulator
+    # writes its error lines in capitals, so the match ignores case.
     checkers = [path.name for path in pathlib.Path("dv/checkers").glob("*.sv")]
     for line in pathlib.Path(log).read_text(errors="replace").splitlines():
-        if "%Error" in line or "%Fatal" in line or "Error:" in line or "Assertion failed" in line:
+        if ERROR_LINE.search(line):
             return "checker" if any(name in line for name in checkers) else "test"
     return "test"
 
