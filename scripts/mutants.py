@@ -287,17 +287,64 @@ def shuffled(source, items, count):
     return [line for line in picked.split("\n") if line]
 
 
+def relocate(rows):
+    # Each row is set to the line that holds its text now. Returns the rows that moved, with
+    # their old line, and the rows whose line is gone.
+    moved, gone, texts = [], [], {}
+    for row in rows:
+        if row["file"] not in texts:
+            path = pathlib.Path(row["file"])
+            texts[row["file"]] = path.read_text().splitlines() if path.is_file() else []
+        index = locate(row, texts[row["file"]])
+        if index is None:
+            gone.append(row)
+        elif index + 1 != int(row["line"]):
+            moved.append((row, row["line"]))
+            row["line"] = str(index + 1)
+    return moved, gone
+
+
 def draw(options):
-    # Every file of the named units is brought to at least one row of each kind. Lines are
-    # drawn with shuf from the fixed random source, so the same table and tree give the
+    # Rows that moved take their new line, and a row whose line is gone leaves the table.
+    # Then every file of the named units is brought to at least one row of each kind. Lines
+    # are drawn with shuf from the fixed random source, so the same table and tree give the
     # same draw.
     WORK.mkdir(parents=True, exist_ok=True)
     rows = read_table()
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    moved, gone = relocate(rows)
+    resolved = read_resolved()
+    for row, old in moved:
+        print(f"{row['id']} moved from line {old} to {row['line']} of {row['file']}")
+    for row in gone:
+        rows.remove(row)
+        print(f"{row['id']} left the table, its line {row['line']} of {row['file']} is gone"
+              + (f", and its entry in {RESOLVED} no longer applies" if row["id"] in resolved else ""))
     taken = {(row["file"], row["line"]) for row in rows}
     source = WORK / "random.bin"
     random_source(source)
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     added = 0
+
+    # REDRAWN ROWS
+    # A row whose line is gone is replaced by one of the same kind in the same file, with
+    # the same test. With --changed it is drawn from the changed lines when they hold one
+    # of its kind.
+    for old in gone:
+        path = pathlib.Path(old["file"])
+        pool = pools(path, taken)[old["kind"]] if path.is_file() and str(path) not in EXEMPT else []
+        if options.changed and pool:
+            changed = changed_lines(path, options.changed)
+            pool = [number for number in pool if number in changed] or pool
+        if not pool:
+            print(f"warning: {path} has no {old['kind']} lines to redraw {old['id']} on")
+            continue
+        number = shuffled(source, map(str, pool), 1)[0]
+        add(rows, path, int(number), old["kind"], next_id, old["test"])
+        print(f"{rows[-1]['id']} redrawn for {old['id']} at line {number} of {path}")
+        taken.add((str(path), number))
+        next_id += 1
+        added += 1
+
     for unit in options.units:
         name, _, test = unit.partition(":")
         for path in rtl_files(name):
@@ -331,12 +378,20 @@ def draw(options):
                 next_id += 1
                 added += 1
     write_table(rows)
-    print(f"{added} rows added, {len(rows)} in {TABLE}")
+    print(f"{len(moved)} rows moved, {len(gone)} left, {added} added, {len(rows)} in {TABLE}")
     return 0
 
 
 def count(options):
+    # Rows are judged at the line that holds their text now, and a row whose line is gone
+    # counts for no kind.
     rows = read_table()
+    moved, gone = relocate(rows)
+    for row, old in moved:
+        print(f"{row['id']}\tmoved from line {old} to {row['line']} of {row['file']}")
+    for row in gone:
+        print(f"{row['id']}\tline {row['line']} of {row['file']} is gone")
+    rows = [row for row in rows if row not in gone]
     short = 0
     files = sorted(str(path) for path in pathlib.Path("rtl").rglob("*.v") if str(path) not in EXEMPT)
     print("file\t" + "\t".join(KINDS))
@@ -351,8 +406,8 @@ def count(options):
             note += "\tfewer than three rows"
         short += bool(missing) or sum(have) < 3
         print(file + "\t" + "\t".join(map(str, have)) + note)
-    print(f"{len(rows)} rows, {short} of {len(files)} files short")
-    return 1 if short else 0
+    print(f"{len(rows)} rows apply, {len(moved)} of them moved, {len(gone)} gone, {short} of {len(files)} files short")
+    return 1 if short or gone else 0
 
 
 def set_work(folder):
@@ -1027,7 +1082,8 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_command = commands.add_parser("draw", help="add rows until every file has one of each kind")
     draw_command.add_argument("--changed", metavar="REV", help="draw only on lines changed since the revision")
-    draw_command.add_argument("units", nargs="+", help="unit folder or top file under rtl/, optionally unit:test")
+    draw_command.add_argument("units", nargs="*", help="unit folder or top file under rtl/, optionally unit:test. "
+                                                        "Without one, rows are only moved and redrawn")
     draw_command.set_defaults(handler=draw)
     commands.add_parser("count", help="rows of each file by kind").set_defaults(handler=count)
     hunt_command = commands.add_parser("hunt", help="find the first of the tests that kills each row, "
