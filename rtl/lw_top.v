@@ -201,11 +201,6 @@ module lw_top #(
   wire [2:0]                       tlb_thread_s1;
   wire [191:0]                     tlb_base_s1 = {st_iss_base, iss_ld_base};
   wire [35:0]                      tlb_offset_s1 = {st_iss_offset, iss_ld_offset};
-  // The DTLB takes base and offset straight from the issue ports and never forms the full
-  // address in S1, so the pipes' own sums are left unread here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [191:0]                     tlb_va_s1;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [2:0]                       tlb_hit_s2;
   wire [3*PA_W-1:0]                tlb_pa_s2;
   wire [2:0]                       tlb_exc_s2;
@@ -278,15 +273,41 @@ module lw_top #(
   wire [4*LINE_W-1:0]              ntf_line;
   wire [7:0]                       ntf_thread_mask;
 
-  // MAINTENANCE LOOKUP (probe, drain, atomic)
-  wire [2:0]                       mnt_req;
-  wire [3*SET_W-1:0]               mnt_set;
-  wire [3*TAG_W-1:0]               mnt_tag;
-  wire [2:0]                       arr_mnt_gnt;
-  wire [2:0]                       arr_mnt_rsp_valid;
-  wire [2:0]                       arr_mnt_rsp_hit;
-  wire [8:0]                       arr_mnt_rsp_way;
-  wire [5:0]                       arr_mnt_rsp_state;
+  // MAINTENANCE LOOKUP (probe, drain, atomic, prefetch)
+  wire [3:0]                       mnt_req;
+  wire [4*SET_W-1:0]               mnt_set;
+  wire [4*TAG_W-1:0]               mnt_tag;
+  wire [3:0]                       arr_mnt_gnt;
+  wire [3:0]                       arr_mnt_rsp_valid;
+  wire [3:0]                       arr_mnt_rsp_hit;
+  // The prefetcher needs only the hit of its lookup, so its way and state lanes are left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0]                      arr_mnt_rsp_way;
+  wire [7:0]                       arr_mnt_rsp_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // STRIDE PREFETCHER
+  wire [1:0]                       pf_enable;
+  wire [7:0]                       pf_degree;
+  wire [1:0]                       pf_trn_valid_s3;
+  wire [1:0]                       pf_trn_useful_s3;
+  wire [1:0]                       pf_use_valid;
+  wire [2*SET_W-1:0]               pf_use_set;
+  wire [5:0]                       pf_use_way;
+  wire [1:0]                       pf_use_thread;
+  wire [2*LINE_W-1:0]              pf_use_line;
+  wire [1:0]                       pf_use_first;
+  wire                             pf_inst;
+  wire                             pf_vic_line_valid;
+  wire [LINE_W-1:0]                pf_vic_line;
+  wire                             pf_req_valid;
+  wire                             pf_req_thread;
+  wire [LINE_W-1:0]                pf_req_line;
+  wire                             pf_req_grant;
+  wire [1:0]                       pf_sent;
+  wire [1:0]                       pf_cnt_sent;
+  wire [3:0]                       pf_cnt_useful;
+  wire [5:0]                       pf_cnt_drop;
 
   // STATE WRITES (probe, drain, atomic)
   wire [2:0]                       stw_valid;
@@ -511,8 +532,8 @@ module lw_top #(
       .st_iss_valid         (st_iss_valid),
       .st_iss_thread        (st_iss_thread),
       .st_iss_sq_idx        (st_iss_sq_idx),
-      .st_iss_base          (st_iss_base),
-      .st_iss_offset        (st_iss_offset),
+      .st_iss_base          (st_iss_base[5:0]),
+      .st_iss_offset        (st_iss_offset[5:0]),
       .st_iss_data          (st_iss_data),
       .st_iss_ready         (st_iss_ready),
       .st_rsp_valid         (st_rsp_valid),
@@ -561,7 +582,6 @@ module lw_top #(
       .late_sq_idx          (late_sq_idx),
       .st_tlb_req_s1        (tlb_req_s1[2]),
       .st_tlb_thread_s1     (tlb_thread_s1[2]),
-      .st_tlb_va_s1         (tlb_va_s1[128+:64]),
       .st_tlb_write_s1      (tlb_write_s1),
       .st_tlb_hit_s2        (tlb_hit_s2[2]),
       .st_tlb_pa_s2         (tlb_pa_s2[2*PA_W+:PA_W]),
@@ -607,7 +627,7 @@ module lw_top #(
       .iss_valid         (iss_ld_valid[0]),
       .iss_thread        (iss_ld_thread[0]),
       .iss_lq_idx        (iss_ld_lq_idx[0+:LQ_IDX_W]),
-      .iss_base          (iss_ld_base[0+:64]),
+      .iss_base          (iss_ld_base[0+:12]),
       .iss_offset        (iss_ld_offset[0+:12]),
       .iss_ready         (iss_ld_ready[0]),
       .rsp_valid         (ld_rsp_valid[0]),
@@ -628,7 +648,6 @@ module lw_top #(
       .lq_rd_signed_s1   (lsq_rd_signed_s1[0]),
       .tlb_req_s1        (tlb_req_s1[0]),
       .tlb_thread_s1     (tlb_thread_s1[0]),
-      .tlb_va_s1         (tlb_va_s1[0+:64]),
       .tlb_hit_s2        (tlb_hit_s2[0]),
       .tlb_pa_s2         (tlb_pa_s2[0+:PA_W]),
       .tlb_exc_s2        (tlb_exc_s2[0]),
@@ -669,6 +688,11 @@ module lw_top #(
       .hit_valid_s3      (evict_touch_valid[0]),
       .hit_set_s3        (evict_touch_set[0+:SET_W]),
       .hit_way_s3        (evict_touch_way[0+:3]),
+      .pfm_use_valid     (pf_use_valid[0]),
+      .pfm_use_set       (pf_use_set[0+:SET_W]),
+      .pfm_use_way       (pf_use_way[0+:3]),
+      .pfm_use_thread    (pf_use_thread[0]),
+      .pfm_use_line      (pf_use_line[0+:LINE_W]),
       .lock_valid        (amo_lock_valid),
       .lock_set          (amo_lock_set),
       .lock_way          (amo_lock_way),
@@ -690,7 +714,7 @@ module lw_top #(
       .iss_valid         (iss_ld_valid[1]),
       .iss_thread        (iss_ld_thread[1]),
       .iss_lq_idx        (iss_ld_lq_idx[LQ_IDX_W+:LQ_IDX_W]),
-      .iss_base          (iss_ld_base[64+:64]),
+      .iss_base          (iss_ld_base[64+:12]),
       .iss_offset        (iss_ld_offset[12+:12]),
       .iss_ready         (iss_ld_ready[1]),
       .rsp_valid         (ld_rsp_valid[1]),
@@ -711,7 +735,6 @@ module lw_top #(
       .lq_rd_signed_s1   (lsq_rd_signed_s1[1]),
       .tlb_req_s1        (tlb_req_s1[1]),
       .tlb_thread_s1     (tlb_thread_s1[1]),
-      .tlb_va_s1         (tlb_va_s1[64+:64]),
       .tlb_hit_s2        (tlb_hit_s2[1]),
       .tlb_pa_s2         (tlb_pa_s2[PA_W+:PA_W]),
       .tlb_exc_s2        (tlb_exc_s2[1]),
@@ -752,6 +775,11 @@ module lw_top #(
       .hit_valid_s3      (evict_touch_valid[1]),
       .hit_set_s3        (evict_touch_set[SET_W+:SET_W]),
       .hit_way_s3        (evict_touch_way[3+:3]),
+      .pfm_use_valid     (pf_use_valid[1]),
+      .pfm_use_set       (pf_use_set[SET_W+:SET_W]),
+      .pfm_use_way       (pf_use_way[3+:3]),
+      .pfm_use_thread    (pf_use_thread[1]),
+      .pfm_use_line      (pf_use_line[LINE_W+:LINE_W]),
       .lock_valid        (amo_lock_valid),
       .lock_set          (amo_lock_set),
       .lock_way          (amo_lock_way),
@@ -841,6 +869,11 @@ module lw_top #(
       .inst_way         (mshr_inst_way),
       .inst_tag         (mshr_inst_tag),
       .inst_state       (mshr_inst_state),
+      .inst_pf          (pf_inst),
+      .pfm_use_valid    (pf_use_valid),
+      .pfm_use_set      (pf_use_set),
+      .pfm_use_way      (pf_use_way),
+      .pfm_use_first    (pf_use_first),
       .stw_valid        (stw_valid),
       .stw_set          (stw_set),
       .stw_way          (stw_way),
@@ -934,6 +967,14 @@ module lw_top #(
       .inst_way          (mshr_inst_way),
       .inst_tag          (mshr_inst_tag),
       .inst_state        (mshr_inst_state),
+      .inst_pf           (pf_inst),
+      .pf_req_valid      (pf_req_valid),
+      .pf_req_thread     (pf_req_thread),
+      .pf_req_line       (pf_req_line),
+      .pf_req_grant      (pf_req_grant),
+      .pf_sent           (pf_sent),
+      .trn_valid_s3      (pf_trn_valid_s3),
+      .trn_useful_s3     (pf_trn_useful_s3),
       .touch_valid       (evict_touch_valid[2]),
       .touch_set         (evict_touch_set[2*SET_W+:SET_W]),
       .touch_way         (evict_touch_way[6+:3]),
@@ -1014,6 +1055,8 @@ module lw_top #(
       .bg_wdata          (bg_wdata[1024+:512]),
       .bg_gnt            (arr_bg_gnt[16+:8]),
       .bg_rdata          (arr_bg_rdata[1024+:512]),
+      .vic_line_valid    (pf_vic_line_valid),
+      .vic_line          (pf_vic_line),
       .wbb_valid         (evict_wbb_valid),
       .wbb_line          (evict_wbb_line),
       .rel_valid         (evict_rel_valid),
@@ -1379,6 +1422,47 @@ module lw_top #(
       .late_data       (late_data)
   );
 
+  // STRIDE PREFETCHER
+  lw_pf_port #(
+      .SET_W      (SET_W),
+      .TAG_W      (TAG_W),
+      .LINE_W     (LINE_W),
+      .WBB_ENTRIES(WBB_ENTRIES)
+  ) u_pf_port (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .pf_enable     (pf_enable),
+      .pf_degree     (pf_degree),
+      .trn_valid_s3  (pf_trn_valid_s3),
+      .trn_useful_s3 (pf_trn_useful_s3),
+      .trn_thread_s3 (pipe_miss_thread_s3),
+      .trn_line_s3   ({pipe_miss_pa_s3[PA_W+6+:LINE_W], pipe_miss_pa_s3[6+:LINE_W]}),
+      .pfm_use_first (pf_use_first),
+      .pfm_use_thread(pf_use_thread),
+      .pfm_use_line  (pf_use_line),
+      .mnt_req       (mnt_req[3]),
+      .mnt_set       (mnt_set[3*SET_W+:SET_W]),
+      .mnt_tag       (mnt_tag[3*TAG_W+:TAG_W]),
+      .mnt_gnt       (arr_mnt_gnt[3]),
+      .mnt_rsp_valid (arr_mnt_rsp_valid[3]),
+      .mnt_rsp_hit   (arr_mnt_rsp_hit[3]),
+      .wbb_valid     (evict_wbb_valid),
+      .wbb_line      (evict_wbb_line),
+      .vic_line_valid(pf_vic_line_valid),
+      .vic_line      (pf_vic_line),
+      .inst_valid    (mshr_inst_valid),
+      .inst_set      (mshr_inst_set),
+      .inst_tag      (mshr_inst_tag),
+      .pf_req_valid  (pf_req_valid),
+      .pf_req_thread (pf_req_thread),
+      .pf_req_line   (pf_req_line),
+      .pf_req_grant  (pf_req_grant),
+      .pf_sent       (pf_sent),
+      .pf_cnt_sent   (pf_cnt_sent),
+      .pf_cnt_useful (pf_cnt_useful),
+      .pf_cnt_drop   (pf_cnt_drop)
+  );
+
   // CONFIGURATION AND COUNTERS
   lw_csr #(
       .LQ_IDX_W  (LQ_IDX_W),
@@ -1398,6 +1482,11 @@ module lw_top #(
       .way_mask_t0    (csr_way_mask_t0),
       .way_mask_t1    (csr_way_mask_t1),
       .mshr_floor     (csr_mshr_floor),
+      .pf_enable      (pf_enable),
+      .pf_degree      (pf_degree),
+      .pf_cnt_sent    (pf_cnt_sent),
+      .pf_cnt_useful  (pf_cnt_useful),
+      .pf_cnt_drop    (pf_cnt_drop),
       .lq_occ         (lsq_lq_occ),
       .sq_occ         (lsq_sq_occ),
       .csb_occ        (csb_occ),
