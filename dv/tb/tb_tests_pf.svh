@@ -118,16 +118,13 @@ function automatic void pf_scan();
   end
 endfunction
 
+// The scan runs in a process of its own, so a test's wait fork does not wait for it.
 task automatic pf_watch();
   pf_scan_next = l2.acq_lines.size();
   pf_watching = 1;
-  fork
-    while (pf_watching) begin
-      @(negedge clk);
-      pf_scan();
-    end
-  join_none
 endtask
+
+always @(negedge clk) if (pf_watching) pf_scan();
 
 // GetS in the log from entry from on, all or unclaimed only
 function automatic int pf_gets_since(int from, bit free_only);
