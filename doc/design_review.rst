@@ -10,7 +10,8 @@ requirements and the drain's written plan. Its findings arrived after the first 
 the drain had been written, and the plan and the RTL were both changed for them. Rows
 25 to 28 come from the review of the plan's port timing and grant acceptance, which
 replaced one port latency range at both corners and a grant ready that followed the
-grant's source. Each
+grant's source. Rows P1 to P5 come from the review of the stride prefetcher's plan,
+before its RTL was written. Each
 row gives the failing case, its severity, the fix or the reason for none, and the test
 or run that covers it. A test marked "planned" does not exist yet.
 
@@ -285,3 +286,47 @@ or run that covers it. A test marked "planned" does not exist yet.
        that cycle goes into the register behind it.
      - ``grant_hold_rack``, ``grant_hold_unexpected``, the agent's checker
        (``a_gnt_held_rack_next_cycle``)
+   * - P1
+     - A miss to Y chooses dirty line X as its victim in the cycle a prefetch for X
+       looks X up. The lookup sees the reserved way as a miss, X's WBB entry is only
+       being written, and no MSHR holds X, so a prefetch MSHR would send GetS for X
+       before X's ReleaseData.
+     - High (coherence, data loss)
+     - The lookup drops a line chosen as a victim in its cycle, the WBB and victim check
+       is made again in the allocation cycle, and every MSHR holds its acquire while a
+       WBB entry holds its line, checked when the acquire is sent.
+     - ``pf_victim_same_cycle`` (a sweep of 45 offsets, judged by the L2 model's
+       acquire checks and the final image), the port checker (``a_req_not_victim``,
+       ``a_req_not_in_wbb``), ``tb_pf_port``, ``make model`` (write-back entry and a
+       targetless prefetch MSHR)
+   * - P2
+     - A demand load merges into a targetless prefetch MSHR in the cycle its last beat
+       is installed. A rule "GrantAck at install when there is no target" would free the
+       MSHR while the late port is busy, and the load would never be answered.
+     - High (hang)
+     - No special case. GrantAck waits for the install and every target, as for any
+       MSHR.
+     - ``pf_merge_install``, ``make formal`` (``mshr_target_pf`` and the covers of
+       ``mshr_pf_cover``)
+   * - P3
+     - In a dense unit-stride stream, merges into prefetch MSHRs did not train, loads
+       issued out of order reset the stride, and a DEGREE of 2 gave two lines of lead,
+       so the prefetcher could not reach 1.5 times the load rate without it.
+     - Medium (target)
+     - The first merge or fill buffer read of a prefetch MSHR trains. A mismatching
+       delta only lowers confidence. DEGREE resets to 4, and the acceptance run uses 8.
+     - ``pf_dense_stream`` (1.55 times the rate without the prefetcher)
+   * - P4
+     - Thread 0's prefetch refused at thread 0's floor reserve would open thread 1's
+       fair-share window, so thread 1 would fall to 8 MSHRs while 4 sat idle.
+     - Medium (isolation)
+     - Only a demand miss refused below its own cap opens the fair-share window.
+     - ``pf_reserve_refusal``, ``tb_mshr``, ``make formal`` (``mshr_floor_pf``)
+   * - P5
+     - At 4 MSHRs and the reset floor the floor reserves leave no prefetch grant
+       reachable, so a floor proof with a free prefetch request would pass without a
+       prefetch ever being granted.
+     - Medium (flow)
+     - The prefetch floor proof runs at MSHR_FLOOR 1, with covers that a prefetch
+       grant is reachable and that a demand miss below its floor follows one.
+     - ``make formal`` (``mshr_floor_pf``, ``mshr_pf_cover``)
