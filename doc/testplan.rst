@@ -1096,15 +1096,16 @@ least one row of each kind:
 
 The reset synchronizer and the SRAM wrapper are exempt. Lines are drawn with ``shuf`` from a
 random source made from a fixed seed, and the fault of a line is taken from a fixed operator
-list by the row number, so the same table and tree give the same draw. A later draw only adds
-rows. A row leaves the table only when it does not build or its line is gone, and a row whose
-line has moved is applied at the one line with the same text. A file left with fewer than three
-rows is made up to three from its other lines.
+list by the row number, so the same table and tree give the same draw. A draw first moves
+every row to the one line that holds its text now, and a row whose line is gone is dropped and
+redrawn as a new row of the same kind, file and test (from the lines changed since a revision
+with ``--changed``). Without a unit named, a draw only moves and redraws. A file left with
+fewer than three rows is made up to three from its other lines.
 
-``scripts/mutants.py count`` prints the rows of each file by kind and exits 1 when a file has
-no row of a kind it has lines of, or fewer than three rows. On the table as it stands it exits
-1 for six files. The three files of the prefetcher unit have no rows yet, and no draw has made
-up the other three:
+``scripts/mutants.py count`` prints the rows of each file by kind, lists rows that moved and
+rows whose line is gone, and exits 1 for a gone row, or when a file has no row of a kind it has
+lines of, or fewer than three rows. On the table as it stands it exits 1 for seven files. The
+four files of ``rtl/pf`` have no rows yet, and no draw has made up the other three:
 
 * ``lw_mshr.v`` holds two rows and no handshake row, since its handshake row ``m100`` left the
   table.
@@ -1151,7 +1152,9 @@ when it is run without them. Hunt runs no baseline, so a test that fails on the 
 tree would be taken as a kill. Each test named should first pass ``make test``.
 
 Both targets have run row ``m017`` on ``tb_evict@four-state`` with the simulator commands
-passed to the runner, and both killed it.
+passed to the runner. The baseline passed and both killed the row at the eviction checker's
+``a_release_starts``. The kill check reads the error lines of either simulator in any case, so
+that kill counts as a checker kill. No other row has run on the four-state paths.
 
 A row that no test kills is proved equivalent, waived, or listed as a weakness of the
 testbench, with its reason in ``dv/mutants/resolved.tsv``. At most two rows may be waived or
