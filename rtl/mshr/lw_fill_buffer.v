@@ -82,6 +82,8 @@ module lw_fill_buffer #(
     output reg  [TAG_W-1:0] inst_tag,
     output reg  [      1:0] inst_state,
     output wire [FB_IDX_W-1:0] inst_fb,
+    output wire [FILL_BUFFERS-1:0] fb_installed,
+    output wire [FILL_BUFFERS*3-1:0] fb_way,
     output reg              touch_valid,
     output reg  [SET_W-1:0] touch_set,
     output reg  [      2:0] touch_way,
@@ -194,6 +196,8 @@ module lw_fill_buffer #(
       assign fb_nodata[g] = nodata[g];
       assign fb_data[g*512+:512] = data[g];
       assign fb_tlive[g*TARGETS+:TARGETS] = tlive[g];
+      assign fb_installed[g] = inst_done[g];
+      assign fb_way[g*3+:3] = way[g];
     end
     for (g = 0; g < FILL_BUFFERS * TARGETS; g = g + 1) begin : g_tthr
       assign fb_tthr[g] = tdata[g][0];

@@ -184,6 +184,8 @@ module lw_mshr #(
   wire [        2*MSHR_IDX_W-1:0] use_midx;
   wire [          2*FB_IDX_W-1:0] use_fidx;
   wire [            FB_IDX_W-1:0] inst_fb;
+  wire [        FILL_BUFFERS-1:0] fb_installed;
+  wire [      FILL_BUFFERS*3-1:0] fb_way;
 
   // HAND-OVER
   wire                            mv_valid;
@@ -460,6 +462,8 @@ module lw_mshr #(
       .inst_tag     (inst_tag),
       .inst_state   (inst_state),
       .inst_fb      (inst_fb),
+      .fb_installed (fb_installed),
+      .fb_way       (fb_way),
       .touch_valid  (touch_valid),
       .touch_set    (touch_set),
       .touch_way    (touch_way),
@@ -503,8 +507,6 @@ module lw_mshr #(
   reg     [       MSHRS-1:0] mshr_used;
   reg     [FILL_BUFFERS-1:0] fb_pf;
   reg     [FILL_BUFFERS-1:0] fb_used;
-  reg     [FILL_BUFFERS-1:0] fb_installed;
-  reg     [             2:0] fb_inst_way [0:FILL_BUFFERS-1];
   reg     [             1:0] use_first;
   reg     [       MSHRS-1:0] use_mshr_now;
   reg     [FILL_BUFFERS-1:0] use_fb_now;
@@ -529,7 +531,7 @@ module lw_mshr #(
       pfm_fb_valid[u] = use_valid[u] && use_fb[u] && fb_pf[use_fidx[u*FB_IDX_W+:FB_IDX_W]] &&
                         fb_installed[use_fidx[u*FB_IDX_W+:FB_IDX_W]];
       pfm_fb_set[u*SET_W+:SET_W] = fb_line[use_fidx[u*FB_IDX_W+:FB_IDX_W]*LINE_W+:SET_W];
-      pfm_fb_way[u*3+:3] = fb_inst_way[use_fidx[u*FB_IDX_W+:FB_IDX_W]];
+      pfm_fb_way[u*3+:3] = fb_way[use_fidx[u*FB_IDX_W+:FB_IDX_W]*3+:3];
     end
 
     use_mshr_now = {MSHRS{1'b0}};
@@ -545,7 +547,6 @@ module lw_mshr #(
       mshr_used <= {MSHRS{1'b0}};
       fb_pf     <= {FILL_BUFFERS{1'b0}};
       fb_used   <= {FILL_BUFFERS{1'b0}};
-      fb_installed <= {FILL_BUFFERS{1'b0}};
     end else begin
       mshr_used <= mshr_used | use_mshr_now;
       for (u = 0; u < 2; u = u + 1) begin
@@ -556,17 +557,11 @@ module lw_mshr #(
 
       fb_used <= fb_used | use_fb_now;
       if (inst_valid) fb_used[inst_fb] <= 1'b1;
-      if (inst_valid) fb_installed[inst_fb] <= 1'b1;
       if (mv_valid) begin
-        fb_installed[mv_fb] <= 1'b0;
         fb_pf[mv_fb]   <= mshr_pf[mv_src];
         fb_used[mv_fb] <= mshr_used[mv_src] || use_mshr_now[mv_src];
       end
     end
-  end
-
-  always @(posedge clk) begin
-    if (inst_valid) fb_inst_way[inst_fb] <= inst_way;
   end
 
   assign inst_pf = fb_pf[inst_fb] && !fb_used[inst_fb] && !use_fb_now[inst_fb];
