@@ -72,6 +72,8 @@ AMO function  0..8  SWAP, ADD, XOR, AND, OR, MIN, MAX, MINU, MAXU
 store pos     0     store is older than both load slots of its thread
               1     store is after load slot 0 and before load slot 1
               2     store is younger than both load slots
+                    The store is younger than load slot k exactly when the value is
+                    above k. A slot of the other thread is passed over.
 load kind     0     data
               1     miss (data follows on the late port)
               2     replay (cause in ``ld_rsp_cause``)
@@ -185,9 +187,11 @@ byte over the cache data, so a load sees every older store of its own thread. It
 never sees the other thread's committed stores before they are written into the line.
 
 Bank conflicts between the pipes and between a pipe and background traffic are
-resolved inside the block. Two loads on different banks always both complete. The
-core should expect bank replays when two loads in one cycle use the same bank, or the
-same bank pair, of the same half of the ways.
+resolved inside the block. Two loads on different banks never make each other replay.
+A load also replays bank when an atomic's access, or a refill, drain, write-back or probe
+access that has waited 8 cycles, takes one of its macros. The core should expect bank
+replays when two loads in one cycle use the same bank, or the same bank pair, of the
+same half of the ways.
 
 Store issue and response
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -243,8 +247,8 @@ Atomics
 ~~~~~~~
 
 LR, SC and AMO travel through the store slot. The core issues one only when it is the
-oldest uncommitted operation of its thread, and never flushes it once issued. Every
-atomic acts as if both aq and rl were set.
+oldest uncommitted operation of its thread, and never flushes it once issued, unless it
+was answered with an exception. Every atomic acts as if both aq and rl were set.
 
 The store response in cycle t+3 reports translation and alignment only. Done means
 the atomic was taken and its result will come on the late port with ``late_kind``
@@ -457,12 +461,14 @@ ptw_rsp_perm       in  8             PTE bits D A G U X W R V
 ptw_rsp_fault      in  2             0 none, 1 page fault, 2 access fault
 ================== === ============= =====================================================
 
-The context is static while the thread has memory operations in flight. The block
+The context is static while the thread has memory operations in flight. Committed
+stores still in the block do not count. They keep their translation. The block
 registers it, so a change applies to operations issued from the next cycle on. In Bare
 mode and in M-mode the physical address is the virtual address, and an address with bits
 set above ``PA_W`` takes an access fault. In Sv39 a load that misses the DTLB replays
 with tlb_miss and a walk request is sent, at most one per thread at a time. The
-walker answers every request once. Permissions follow the privileged architecture:
+walker answers every request once. A leaf answered without fault has V set and never W
+without R. Permissions follow the privileged architecture:
 R for loads (X is enough with MXR), W and D for stores, U pages only in U-mode or in
 S-mode with SUM, A must be set. A PPN with bits set above the physical address takes
 an access fault. Faults are not cached. The block keeps the thread's last fault and
@@ -489,7 +495,8 @@ thread's kept fault in the same way. In Sv39 the store port behaves as follows:
   of pipe 1.
 * If the DTLB holds the page in cycle t+2, a store of the thread to that page issued in
   cycle t+4 or later finds it in the micro-TLB, until a later refill replaces the
-  entry or a clear below removes it.
+  entry or a clear below removes it. An entry covers the whole page of the DTLB entry it
+  was refilled from (4 KiB, 2 MiB or 1 GiB).
 * If the DTLB misses too, a walk request is sent as for a load. Once the walk has been
   answered, the next store to the page misses the micro-TLB once more and refills it
   as above.
@@ -535,21 +542,21 @@ Counter order: LQ occupancy, SQ occupancy, CSB occupancy, MSHR occupancy (these 
 read the current value and ignore writes), then replays by cause (tlb_miss, bank,
 mshr_quota, order, fwd_partial, busy), load misses, dispatch stall cycles. Then atomics
 answered on the late port, and SC failures (an SC whose late data is 1). Event
-counters are 64 bits, wrap, and clear on any write. A load response counts once for
-its kind. A dispatch stall cycle is a cycle in which a presented slot of the thread is
-refused. Unused offsets read zero. A mask or floor change applies to the next
-allocation. Nothing already held is taken back.
+counters are 64 bits, wrap, and clear on any write. The replay counters count load
+responses only. A load response counts once for its kind. A dispatch stall cycle is a
+cycle in which a presented slot of the thread is refused. Unused offsets read zero. A
+mask or floor change applies to the next allocation. Nothing already held is taken back.
 
 Isolation
 ---------
 
 Each thread owns half of the LQ and SQ. The shared pools are governed as follows.
 
-* MSHRs: a thread holding fewer than MSHR_FLOOR MSHRs is never refused one. A thread
-  may hold at most ``MSHRS - MSHR_FLOOR``. It takes one beyond its floor only while
-  the free MSHRs exceed what the other thread still needs to reach its floor, and not
-  at all while it holds ``MSHRS/2`` or more and the other thread was refused one in the
-  last 64 cycles.
+* MSHRs: let F be the smaller of MSHR_FLOOR and ``MSHRS/2``. A thread holding fewer
+  than F MSHRs is never refused one. A thread may hold at most ``MSHRS - F``. It takes
+  one beyond its floor only while the free MSHRs exceed what the other thread still
+  needs to reach its floor, and not at all while it holds ``MSHRS/2`` or more and the
+  other thread was refused one in the last 64 cycles.
 * Targets: a thread fills at most ``TARGETS - 1`` target slots of one MSHR.
 * CSB: a thread holds at most CSB_THREAD_MAX lines.
 * Write-back buffer: each thread is guaranteed ``min(MSHR_FLOOR, 4)`` entries and holds
@@ -572,7 +579,8 @@ acq_source       out SRC_W  MSHR index, echoed on the grant
 gnt_valid        in  1      grant channel
 gnt_ready        out 1
 gnt_op           in  2      0 GrantData, 1 Grant, 2 ReleaseAck
-gnt_param        in  2      state granted by GrantData (1 S, 2 E, 3 M)
+gnt_param        in  2      state granted (1 S, 2 E, 3 M). 3 on a Grant. Ignored on a
+                            ReleaseAck.
 gnt_source       in  SRC_W  acquire source, or write-back index for ReleaseAck
 gnt_beat         in  1      half of the line in this beat (0 bytes 0-31, 1 bytes 32-63)
 gnt_data         in  256    beat data, byte 0 of the beat in bits 7:0
@@ -695,8 +703,9 @@ Reset
 While ``rst_n`` is low, and until the synchronizer releases the block two clock edges
 after ``rst_n`` rises, every ready output is low, every valid output is low, and the
 block ignores its inputs. All queues, MSHRs, buffers and valid and MESI state bits are
-cleared. Tags, data and replacement bits are not. The L2 side must be reset together
-with the block. In the first cycle after the release every ready is high again
+cleared. Tags, data and replacement bits are not. The L2 side and the page walker must
+be reset together with the block, and the walker answers no request taken before the
+reset. In the first cycle after the release every ready is high again
 (``disp_ld_ready``, ``iss_ld_ready`` and the others), and a transfer in that cycle is
 taken. Inputs without a ready (flush, commit valid) must be low until then.
 
@@ -802,7 +811,7 @@ MSHR accounting
 
 An MSHR allocated for a prefetch request is a prefetch MSHR until it is freed, also after
 loads merge into it. Every other MSHR is a demand MSHR. For a thread t and the other
-thread u, with N = MSHRS and F = MSHR_FLOOR:
+thread u, with N = MSHRS and F as in the Isolation section:
 
 * D(t) is the number of demand MSHRs that t holds, P(t) the number of its prefetch MSHRs,
   and H(t) = D(t) + P(t).
