@@ -24,9 +24,8 @@ lw_csb       4 entries, at most 3 per thread, ``PA_W`` 8, 2 sets
 lw_load_pipe 4 LQ entries per thread, ``PA_W`` 12, 4 sets, 4-bit ROB ids
 ============ ==========================================================================
 
-Data paths keep their full width. ``mshr_bound`` is built smaller still, with 2 MSHRs,
-``PA_W`` 9 and 3-bit ROB ids, because at 4 MSHRs it did not reach depth 14 within the
-300 s limit with Bitwuzla. The present engine has not been tried at 4 MSHRs.
+Data paths keep their full width. ``mshr_bound`` has the ``lw_mshr`` sizes above with
+narrower addresses and ROB ids, ``PA_W`` 9 and 3 bits.
 
 Running the proofs
 ------------------
@@ -76,6 +75,11 @@ no proof took more than 100 s. The four prefetch proofs took 255 s together. The
 before them took 4 minutes 56 seconds with a load average between 1 and 4, and the ten
 proofs that both runs share took 579 s together there against 551 s here.
 
+Those runs built ``mshr_bound`` at 2 MSHRs, where it took 49 s. At 4 MSHRs it took 115 s
+of its 300 s limit in one run of ``taskset -c 0,1 make formal PROOFS=mshr_bound``, alone
+on two cores while other work loaded the machine (load average between 5 and 8), and its
+row gives that time. The whole target has not been run again at this size.
+
 ================ ============ ============================================= ================= ===== ====== ========
 Proof            Unit         Property                                      Engine            Depth Result Two-core
                                                                                                            time
@@ -83,7 +87,7 @@ Proof            Unit         Property                                      Engi
 mshr_unique      lw_mshr      no two valid MSHRs hold one line              smtbmc Bitwuzla   24    pass   79 s
 mshr_target      lw_mshr      each merged target is answered at most once,  smtbmc Bitwuzla   12    pass   100 s
                               and never left unanswered at its GrantAck
-mshr_bound       lw_mshr      a target is answered within 4 cycles of its   abc bmc3 -g       14    pass   49 s
+mshr_bound       lw_mshr      a target is answered within 4 cycles of its   abc bmc3 -g       14    pass   115 s
                               completed fill, plus one per atomic hold, and
                               a flush that cancels it frees its slot at the
                               same edge
@@ -112,13 +116,13 @@ well inside 5 minutes. Yices was 5 to 10 times slower than Bitwuzla on these mod
 ``abc pdr`` on an early version of ``mshr_unique`` had not closed after 5 minutes.
 
 ``mshr_bound`` used to run ``smtbmc`` with Bitwuzla, which on two cores beside the other
-proofs did not finish within its 300 s limit. Pinned to one core while sby ran
-``mshr_target`` again and again on the second, the present proof took 51 s through
-``run_formal.py prove --jobs 1 --only mshr_bound``, and the Bitwuzla version run by sby
-without a limit took 371 s. On the bit-level model at depth 14, each run on one core with
-another such run on the second core, ``bmc3`` took 32 s with Glucose, 86 s with Satoko,
-98 s with its default solver and 191 s with CaDiCaL (``yosys-abc`` on the model that sby
-wrote).
+proofs did not finish within its 300 s limit. The runs in this paragraph were at 2 MSHRs.
+Pinned to one core while sby ran ``mshr_target`` again and again on the second, the abc
+version took 51 s through ``run_formal.py prove --jobs 1 --only mshr_bound``, and the
+Bitwuzla version run by sby without a limit took 371 s. On the bit-level model at depth
+14, each run on one core with another such run on the second core, ``bmc3`` took 32 s with
+Glucose, 86 s with Satoko, 98 s with its default solver and 191 s with CaDiCaL
+(``yosys-abc`` on the model that sby wrote).
 
 We then tried the same engine and script on the other seven bounded proofs, with their
 depths, assertions and assumptions unchanged. Each version was run by sby without a limit,
@@ -153,7 +157,7 @@ only gains behaviour and a pass still holds for the RTL. sby replays a counterex
 abc through ``smtbmc`` with Yices and writes the trace from that replay. The assertions and
 assumptions are unchanged, and we did not narrow the environment of ``mshr_bound`` to one
 live target per thread and LQ index. In each of them the model that abc reads has as
-many bad-state outputs as the design has ``$assert`` cells after ``prep`` (11 in
+many bad-state outputs as the design has ``$assert`` cells after ``prep`` (15 in
 ``mshr_bound``, 2 in ``mshr_floor``, 3 in ``mshr_floor_store`` and 23 in ``mshr_floor_pf``,
 counted in the AIGER header and in ``model/design_prep.il``), so no assertion is dropped
 from the model.
@@ -398,9 +402,9 @@ Mutant                     Proof          Change                                
 ========================== ============== =========================================== ============
 mshr_store_dup_line        mshr_unique    store miss ignores MSHRs holding its line   killed, 7 s
 mshr_answer_kept           mshr_target    a late answer does not retire its target    killed, 44 s
-mshr_answer_after_install  mshr_bound     a target is answered only after the install killed, 14 s
-mshr_answer_fb0_only       mshr_bound     only fill buffer 0 answers targets          killed, 24 s
-mshr_flush_kept            mshr_bound     a flush leaves the MSHR's targets live      killed, 9 s
+mshr_answer_after_install  mshr_bound     a target is answered only after the install killed, 18 s
+mshr_answer_fb0_only       mshr_bound     only fill buffer 0 answers targets          killed, 31 s
+mshr_flush_kept            mshr_bound     a flush leaves the MSHR's targets live      killed, 10 s
 mshr_floor_unclamped       mshr_floor     the floor is not clamped to ``MSHRS/2``     killed, 12 s
 sq_oldest_store            lsq_forward    the lowest older overlapping slot wins      killed, 26 s
 sq_shift_reversed          lsq_value      forwarded bytes shifted the wrong way       killed, 19 s
@@ -415,12 +419,16 @@ mshr_pf_refusal_opens      mshr_floor_pf  a refused prefetch opens its thread's 
                                           fair-share window
 ========================== ============== =========================================== ============
 
-The whole target took 1 minute 36 seconds. For each entry caught by an abc proof the
-replay of the abc counterexample through ``smtbmc`` reported a failed assertion and wrote a
-trace (``engine_0/trace.vcd`` in the run folder). The wait bound failed for
+The whole target took 1 minute 36 seconds. The three ``mshr_bound`` entries were run
+again at 4 MSHRs, one at a time and not pinned, by ``make formal-mutants`` with
+``MUTANTS`` naming them, and their times are from that run. The whole target has not been
+run again at this size. For each entry caught by an abc proof the replay of the abc
+counterexample through ``smtbmc`` reported a failed assertion and wrote a trace
+(``engine_0/trace.vcd`` in the run folder). The wait bound failed for
 ``mshr_answer_after_install`` (step 11) and ``mshr_answer_fb0_only`` (step 12), the
 freed-slot check for ``mshr_flush_kept`` (step 3), and the load floor check for
-``mshr_floor_unclamped`` (step 3).
+``mshr_floor_unclamped`` (step 3). The ``mshr_bound`` entries failed at the same steps at
+2 and at 4 MSHRs.
 
 The last four entries came with the prefetch proofs and were run by themselves, two at a
 time on two cores, with the times above. The abc replay reported the reserve check of a
@@ -478,10 +486,11 @@ Not covered
   lines, which only ``mshr_unique_pf`` proves. The prefetch proofs have no checker twin.
 * Fill-buffer uniqueness and uniqueness between an open MSHR and a fill buffer are not
   asserted.
-* At 4 MSHRs the cap of ``MSHRS - MSHR_FLOOR`` alone keeps the floor. A planted bug that
-  zeroed the other thread's reserve was not caught by ``mshr_floor``, so that term of the
-  rule is not exercised at this size for demand misses. The reserves of the prefetch rule
-  are checked by ``mshr_floor_pf``, which caught ``mshr_pf_reserve_ignored``.
+* At 4 MSHRs the cap of ``MSHRS`` less the effective floor alone keeps the floor. A
+  planted bug that zeroed the other thread's reserve was not caught by ``mshr_floor``, so
+  that term of the rule is not exercised at this size for demand misses. The reserves of
+  the prefetch rule are checked by ``mshr_floor_pf``, which caught
+  ``mshr_pf_reserve_ignored``.
 * The LSQ proofs check forwarding only. ``order_replay``, the order-violation search, the
   atomic hand-off and the release of younger loads after an atomic answer are not checked.
   No cover property shows that an atomic reaches its commit within the depth.

@@ -1,5 +1,4 @@
-# 2 MSHRs, 2 targets, 2 fill buffers, 4 LQ entries per thread, 9-bit addresses, 3-bit ROB ids.
-# With Bitwuzla at 4 MSHRs the proof did not reach depth 14 within the 300 s limit.
+# 4 MSHRs, 2 targets, 2 fill buffers, 4 LQ entries per thread, 9-bit addresses, 3-bit ROB ids
 
 [options]
 mode bmc
@@ -9,7 +8,7 @@ depth 14
 abc bmc3 -g
 
 [script]
-read_slang -DFV_TARGET -DFV_BOUND -G MSHRS=2 -G MSHR_IDX_W=1 -G SRC_W=1 -G PA_W=9 -G ROB_W=3 -I . lw_mshr_alloc.v lw_mshr_entry.v lw_fill_buffer.v lw_mshr.v fv_mshr.sv --top fv_mshr
+read_slang -DFV_TARGET -DFV_BOUND -G MSHRS=4 -G MSHR_IDX_W=2 -G SRC_W=2 -G PA_W=9 -G ROB_W=3 -I . lw_mshr_alloc.v lw_mshr_entry.v lw_fill_buffer.v lw_mshr.v fv_mshr.sv --top fv_mshr
 prep -top fv_mshr
 memory_map
 opt -fast
