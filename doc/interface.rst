@@ -372,8 +372,9 @@ the queue positions it gave at dispatch.
 A slot qualifies on its own as follows:
 
 * a load slot, unless the block has flagged the load for a report on the order
-  violation port (the report comes in the cycle the load is flagged or later, so a
-  flagged load may be refused a few cycles before its report);
+  violation port (the report comes in the cycle the load is flagged or later, and no
+  later than the cycle after its first refusal unless an older flagged load of the
+  thread is still unreported, whose report comes first);
 * the store slot holding a store, always;
 * the store slot holding a FENCE, when the thread has no committed store left in the
   block;
@@ -427,7 +428,8 @@ whose ROB id is ``flush_rob`` or younger. From the next cycle on no response, la
 answer or order violation comes out for them. Their queue entries are free, and the
 next dispatch of the thread reuses the indices from the first squashed entry on. A
 dispatch slot of the flushed thread is refused in the flush cycle.
-Committed stores, the other thread and an issued atomic are never touched. A fill
+Committed stores, the other thread and an issued atomic not answered with an exception
+are never touched. A fill
 that a squashed load started still completes and the line is installed.
 
 Thread context, SFENCE.VMA and page walker
@@ -537,6 +539,9 @@ counters T0    0x100  RO/WC   thread 0 counters, 8 bytes apart, in the order bel
 counters T1    0x180  RO/WC   thread 1 counters (atomics at 0x160 and 0x1E0, SC
                               failures at 0x168 and 0x1E8)
 ============== ====== ======= ========================================================
+
+Bits that the table does not name read zero and ignore writes, except that MSHR_FLOOR
+compares the whole written value with 8, so a write above 8 stores 8.
 
 Counter order: LQ occupancy, SQ occupancy, CSB occupancy, MSHR occupancy (these four
 read the current value and ignore writes), then replays by cause (tlb_miss, bank,

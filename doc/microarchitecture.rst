@@ -107,7 +107,8 @@ a search over 32 LQ entries do not fit one cycle together. It sees loads whose a
 is recorded in the LQ. A load that was in S2 with the store has recorded its address
 by then. A load in S2 in the search cycle is left out, because it already finds the
 store in the SQ. A violation therefore reaches the order violation port one cycle
-later than a search in S2 would report it, and no later than the store's response.
+later than a search in S2 would report it, and no later than the cycle after the store's
+response unless an older flagged load of the thread is still unreported.
 
 The LSQ watches the load responses and the late port to track each load. A response
 of kind data or exception, or a late answer, makes the load performed. Replay returns
