@@ -324,6 +324,15 @@ csr_regs                     reset values, zero mask stored as 0xFF, floor clamp
                              event counters match the model and clear on write
 refill_bw                    600 unit-stride misses against a 24-cycle L2, prints bytes/cycle
                              of refill, fails below 24
+refill_stream                4,000 unit-stride 8-byte misses of thread 0 against a 24-cycle L2,
+                             load i issued on pipe i mod 2, oldest ready first, a replayed load
+                             issued again in the next cycle. Fails if any whole 512-cycle window
+                             from 1,000 cycles after the first dispatch to the dispatch of the
+                             last load refills below 24 bytes/cycle, or if any load hit
+refill_stream_any_pipe       ``refill_stream`` with either pipe taking any load
+refill_stream_late_replay    ``refill_stream`` with a replayed load issued again 4 to 8 cycles
+                             after its answer, fails also if no load replayed
+refill_stream_pipe0          ``refill_stream`` with every load on pipe 0
 isolation                    way masks 0xF0 and 0x0F, thread 0 hits on pipe 0 solo and beside a
                              thread-1 miss storm on pipe 1, fails below 95% or above 2 cycles
 grant_fairness               two identical miss streams, 45% to 55% of grant beats per thread

@@ -75,6 +75,7 @@ class tb_core;
   int disp_pct[2], issue_pct[2], commit_pct[2];
   int pipe_mask[2];
   bit oldest_first;
+  int backoff_min;
   int backoff_max;
   int flush_pm;
   int max_inflight;
@@ -189,6 +190,7 @@ class tb_core;
       pipe_mask[t] = 3;
     end
     oldest_first = 0;
+    backoff_min = 0;
     backoff_max = 3;
     flush_pm = 0;
     max_inflight = 56;
@@ -416,7 +418,7 @@ class tb_core;
       LW_RSP_REPLAY: begin
         rpl[thr][cause]++;
         op.replays++;
-        op.hold_until = cycle + rnd(backoff_max + 1);
+        op.hold_until = cycle + backoff_min + rnd(backoff_max - backoff_min + 1);
       end
       default: begin
         op.excepted = 1;
@@ -560,7 +562,7 @@ class tb_core;
         end
       end
       LW_SRSP_REPLAY: begin
-        op.hold_until = cycle + rnd(backoff_max + 1);
+        op.hold_until = cycle + backoff_min + rnd(backoff_max - backoff_min + 1);
         if (op.is_atomic()) begin
           op.atomic_issued = 0;
           close_window(op);

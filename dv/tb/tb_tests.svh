@@ -1092,6 +1092,76 @@ task automatic t_refill_bw();
   core.backoff_max = 3;
 endtask
 
+// One thread streams 8-byte loads over 4,000 consecutive lines, each a miss. Load i is
+// issued on pipe i mod 2 (order 0), on either pipe (1), on pipe i mod 2 with replays issued
+// again 4 to 8 cycles later (2), or on pipe 0 alone (3). The refill is counted in whole
+// 512-cycle windows from 1,000 cycles after the first dispatch up to the dispatch of the
+// last load, after which the LQ empties and the stream is no longer steady.
+task automatic t_refill_stream(string name, int order);
+  localparam int LOADS = 4000;
+  localparam int WINDOW = 512;
+  tb_op loads[$];
+  longint unsigned base;
+  int start, stop, windows, worst, total, refused, replays, missed;
+  int beats[$];
+  base = priv_base(0) + 64'h80_0000;
+  core.oldest_first = 1;
+  core.burst = 1;
+  core.backoff_min = (order == 2) ? 4 : 0;
+  core.backoff_max = (order == 2) ? 8 : 0;
+  l2.latency = 24;
+  l2.gnt_beat_cycle.delete();
+  l2.gnt_beat_line.delete();
+  for (int t = 0; t < 2; t++)
+    for (int c = 0; c < 6; c++) core.rpl[t][c] = 0;
+  for (int i = 0; i < LOADS; i++) begin
+    tb_op op;
+    op = ld(0, base + longint'(i) * 64, 3);
+    op.pipe_pref = (order == 1) ? -1 : (order == 3) ? 0 : i % 2;
+    loads.push_back(op);
+  end
+  wait_core_idle("refill stream");
+
+  // every load of the stream must have missed
+  start = loads[0].disp_cycle;
+  stop = loads[LOADS - 1].disp_cycle;
+  missed = 0;
+  foreach (loads[i]) if ((loads[i].kinds_seen >> LW_RSP_MISS) & 1) missed++;
+  if (missed != LOADS) $fatal(1, "%s: %0d of %0d loads were answered miss", name, missed, LOADS);
+
+  // grant beats of the stream per window
+  windows = (stop - start - 1000) / WINDOW;
+  if (windows < 10) $fatal(1, "%s: only %0d steady windows between cycles %0d and %0d", name, windows, start, stop);
+  for (int w = 0; w < windows; w++) beats.push_back(0);
+  foreach (l2.gnt_beat_cycle[i]) begin
+    int w;
+    if (l2.gnt_beat_line[i] < (base >> 6) || l2.gnt_beat_line[i] >= (base >> 6) + LOADS) continue;
+    if (l2.gnt_beat_cycle[i] < start + 1000) continue;
+    w = (l2.gnt_beat_cycle[i] - start - 1000) / WINDOW;
+    if (w < windows) beats[w]++;
+  end
+  worst = beats[0];
+  total = 0;
+  foreach (beats[w]) begin
+    total += beats[w];
+    if (beats[w] < worst) worst = beats[w];
+  end
+  refused = core.rpl[0][LW_RPL_QUOTA];
+  replays = 0;
+  for (int c = 0; c < 6; c++) replays += core.rpl[0][c];
+  $display("%s: %0.2f bytes/cycle of refill over %0d windows of %0d cycles, lowest window %0.2f (target at least 24), %0d replays, %0d of them mshr_quota",
+           name, real'(total * 32) / real'(windows * WINDOW), windows, WINDOW, real'(worst * 32) / real'(WINDOW), replays, refused);
+  if (order == 2 && replays == 0) $fatal(1, "%s: no load was replayed, so the late reissue was never used", name);
+  core.oldest_first = 0;
+  core.burst = 0;
+  core.backoff_min = 0;
+  core.backoff_max = 3;
+  foreach (beats[w])
+    if (beats[w] * 32 < 24 * WINDOW)
+      $fatal(1, "%s: %0d bytes in window %0d (cycles %0d to %0d), below 24 bytes/cycle", name, beats[w] * 32, w,
+             start + 1000 + w * WINDOW, start + 1000 + (w + 1) * WINDOW - 1);
+endtask
+
 // Thread 0 hit loads on pipe 0 with rare misses, measured over a fixed window.
 task automatic iso_phase(bit storm, int phase, output real rate, output int worst);
   tb_op t0[$];
@@ -1627,6 +1697,10 @@ task automatic run_test(string name);
     "reset_mid_traffic":           t_reset_mid_traffic();
     "csr_regs":                    begin t_csr_regs(); counters = 1; end
     "refill_bw":                   t_refill_bw();
+    "refill_stream":               t_refill_stream("refill_stream", 0);
+    "refill_stream_any_pipe":      t_refill_stream("refill_stream_any_pipe", 1);
+    "refill_stream_late_replay":   t_refill_stream("refill_stream_late_replay", 2);
+    "refill_stream_pipe0":         t_refill_stream("refill_stream_pipe0", 3);
     "isolation":                   t_isolation();
     "grant_fairness":              t_grant_fairness();
     "tlb_sv39":                    t_tlb_sv39();
