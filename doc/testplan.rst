@@ -266,8 +266,8 @@ hit_latency                  112 warm loads of every size, sign and in-line misa
 two_loads_per_cycle          bank-disjoint hits on both pipes, prints loads/cycle over the
                              steady window, fails below 2.0
 store_throughput             two hits and one 8-byte store per step, stores streaming through
-                             warm lines, prints loads and stores per cycle, fails below 2.0
-                             and 1.0
+                             50 warm lines and wrapping, prints loads and stores per cycle over
+                             the commit window of the store path tests, fails below 2.0 and 1.0
 store_throughput_interleaved the same with stores cycling over four lines held in M, so each
                              commit meets a line whose buffer entry may be draining
 store_throughput_sv39        ``store_throughput`` with thread 0 in Sv39 on pages mapped one to
@@ -542,10 +542,12 @@ Store path and corner-case tests
 --------------------------------
 
 These tests are in their own include of the testbench. The throughput tests print their
-figures in the form of ``store_throughput`` and measure over the same steady window, which
-starts 16 cycles after the first and ends 16 cycles before the last load value, or store
-response when no loads run. The target is one 8-byte store per cycle, and two loads per cycle
-where loads run beside the stores.
+figures in the form of ``store_throughput``. Each runs 4,864 stores and measures from the
+commit of the 800th store to the commit of the 4,800th, counting loads by their data answers
+in the same cycles. A shorter run fits in the SQ and the store buffer, and would keep one
+store response per cycle from a store buffer that takes fewer than one store per cycle. The
+target is one 8-byte store per cycle, and two loads per cycle where loads run beside the
+stores.
 
 ============================== =================================================================
 Test                           What it checks

@@ -87,16 +87,18 @@ task automatic t_two_loads_per_cycle();
 endtask
 
 // Two loads and one store every cycle. The stores either stream through consecutive
-// words, filling one line after another, or cycle over four lines held in M, so that
-// every commit meets a line whose buffer entry may be draining. The Sv39 run maps the
-// pages one to one, so the stores translate through the store micro-TLB.
+// words, filling one line after another and wrapping over 50 lines, or cycle over four
+// lines held in M, so that every commit meets a line whose buffer entry may be draining.
+// The Sv39 run maps the pages one to one, so the stores translate through the store
+// micro-TLB.
 // A narrow store leaves part of its word unwritten, so the drain reads the word before it
 // writes it back, and the interface specification promises half the full-word rate.
 task automatic t_store_throughput(bit interleaved, bit sv39 = 0, bit narrow = 0);
   longint unsigned lines[$];
   longint unsigned slines[$];
   string name;
-  int first, last, lo, hi, loads, stores, walks, pipe1_held;
+  tb_op stores[$];
+  int lo, hi, loads, walks, pipe1_held;
   bit counting;
   name = narrow ? "store_throughput_narrow" : interleaved ? "store_throughput_interleaved" :
          sv39 ? "store_throughput_sv39" : "store_throughput";
@@ -134,7 +136,7 @@ task automatic t_store_throughput(bit interleaved, bit sv39 = 0, bit narrow = 0)
       if (rst_n && !iss_ld_ready[1]) pipe1_held++;
     end
   join_none
-  for (int i = 0; i < 400; i++) begin
+  for (int i = 0; i < RATE_STORES; i++) begin
     tb_op op;
     longint unsigned sa;
     for (int p = 0; p < 2; p++) begin
@@ -143,21 +145,16 @@ task automatic t_store_throughput(bit interleaved, bit sv39 = 0, bit narrow = 0)
       op = ld(0, lines[i % 8] + longint'(bank) * 8, 3);
       op.pipe_pref = p;
     end
-    sa = interleaved ? slines[i % 4] + longint'(i / 4 % 8) * 8 : slines[i / 8] + longint'(i % 8) * 8;
-    void'(st(0, sa, narrow ? 2 : 3, 64'h5A00_0000 + longint'(i)));
+    sa = interleaved ? slines[i % 4] + longint'(i / 4 % 8) * 8 : slines[i / 8 % 50] + longint'(i % 8) * 8;
+    stores.push_back(st(0, sa, narrow ? 2 : 3, 64'h5A00_0000 + longint'(i)));
   end
   wait_core_idle("loads and stores");
-  first = core.data_log_cycle[0];
-  last = core.data_log_cycle[core.data_log_cycle.size() - 1];
-  lo = first + 16;
-  hi = last - 16;
+  rate_window(name, stores, lo, hi);
   loads = 0;
-  stores = 0;
-  foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] >= lo && core.data_log_cycle[i] <= hi) loads++;
-  foreach (core.store_log_cycle[i]) if (core.store_log_cycle[i] >= lo && core.store_log_cycle[i] <= hi) stores++;
-  $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d steady cycles (target 2.0 and %s)",
-           name, real'(loads) / real'(hi - lo + 1), real'(stores) / real'(hi - lo + 1), hi - lo + 1,
-           narrow ? "0.5" : "1.0");
+  foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] > lo && core.data_log_cycle[i] <= hi) loads++;
+  $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d cycles of committed stores %0d to %0d (target 2.0 and %s)",
+           name, real'(loads) / real'(hi - lo), real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), hi - lo,
+           RATE_FIRST, RATE_LAST, narrow ? "0.5" : "1.0");
   counting = 0;
   if (sv39) begin
     // The micro-TLB starts empty, so the first store to each page refills it through pipe 1.
@@ -172,8 +169,9 @@ task automatic t_store_throughput(bit interleaved, bit sv39 = 0, bit narrow = 0)
   core.burst = 0;
   core.oldest_first = 0;
   core.backoff_max = 3;
-  if (loads < 2 * (hi - lo + 1) || (narrow ? 2 * stores < (hi - lo + 1) : stores < (hi - lo + 1)))
-    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below the target", name, loads, stores, hi - lo + 1);
+  if (loads < 2 * (hi - lo) || (narrow ? 2 * (RATE_LAST - RATE_FIRST) < hi - lo : RATE_LAST - RATE_FIRST < hi - lo))
+    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below the target", name, loads, RATE_LAST - RATE_FIRST,
+           hi - lo);
 endtask
 
 task automatic t_miss_refill();

@@ -324,15 +324,33 @@ task automatic t_utlb_dirty();
   $display("utlb_dirty: stores to a clean page, a page that lost D and a read-only page took page faults");
 endtask
 
+// STORE RATE WINDOW
+// A rate is taken over the commits of the 800th to the 4,800th store. A shorter run fits
+// in the SQ and the store buffer, and would keep one store response per cycle even from a
+// store buffer that takes fewer than one store per cycle.
+localparam int RATE_FIRST = 800;
+localparam int RATE_LAST = 4800;
+localparam int RATE_STORES = 4864;
+
+task automatic rate_window(string name, tb_op stores[$], output int lo, output int hi);
+  if (stores.size() < RATE_LAST) $fatal(1, "%s: %0d stores, fewer than %0d", name, stores.size(), RATE_LAST);
+  foreach (stores[i])
+    if (!stores[i].committed) $fatal(1, "%s: store %0d was not committed", name, i + 1);
+  lo = stores[RATE_FIRST - 1].commit_cycle;
+  hi = stores[RATE_LAST - 1].commit_cycle;
+endtask
+
 // STORE THROUGHPUT
 // Stores stream through warm lines (lines = 0) or cycle over 4 or 12 lines held in M, alone
 // or beside two bank-disjoint hits per cycle. With sv39 set every access is translated and the
-// store pages are in the micro-TLB before the run.
+// store pages are in the micro-TLB before the run. The stream wraps over its 50 lines, so the
+// stores of the measured window go to lines the run has already written.
 task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
   longint unsigned lines[$];
   longint unsigned slines[$];
   longint unsigned lbase, sbase;
-  int first, last, lo, hi, loads, stores;
+  tb_op stores[$];
+  int lo, hi, loads;
   lbase = priv_base(0);
   sbase = priv_base(0) + (nlines == 0 ? 64'h2000 : 64'h1000);
   if (sv39) begin
@@ -363,7 +381,7 @@ task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
   core.data_log_thr.delete();
   core.data_log_pipe.delete();
   core.store_log_cycle.delete();
-  for (int i = 0; i < 400; i++) begin
+  for (int i = 0; i < RATE_STORES; i++) begin
     tb_op op;
     longint unsigned sa;
     if (with_loads)
@@ -373,28 +391,20 @@ task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
         op = ld(0, lines[i % 8] + longint'(bank) * 8, 3);
         op.pipe_pref = p;
       end
-    sa = (nlines == 0) ? slines[i / 8] + longint'(i % 8) * 8 : slines[i % nlines] + longint'(i / nlines % 8) * 8;
-    void'(st(0, sa, 3, 64'h5A00_0000 + longint'(i)));
+    sa = (nlines == 0) ? slines[i / 8 % 50] + longint'(i % 8) * 8 : slines[i % nlines] + longint'(i / nlines % 8) * 8;
+    stores.push_back(st(0, sa, 3, 64'h5A00_0000 + longint'(i)));
   end
   wait_core_idle("store rate");
-  if (with_loads) begin
-    first = core.data_log_cycle[0];
-    last = core.data_log_cycle[core.data_log_cycle.size() - 1];
-  end else begin
-    first = core.store_log_cycle[0];
-    last = core.store_log_cycle[core.store_log_cycle.size() - 1];
-  end
-  lo = first + 16;
-  hi = last - 16;
+  rate_window(name, stores, lo, hi);
   loads = 0;
-  stores = 0;
-  foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] >= lo && core.data_log_cycle[i] <= hi) loads++;
-  foreach (core.store_log_cycle[i]) if (core.store_log_cycle[i] >= lo && core.store_log_cycle[i] <= hi) stores++;
+  foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] > lo && core.data_log_cycle[i] <= hi) loads++;
   if (with_loads)
-    $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d steady cycles (target 2.0 and 1.0)",
-             name, real'(loads) / real'(hi - lo + 1), real'(stores) / real'(hi - lo + 1), hi - lo + 1);
+    $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d cycles of committed stores %0d to %0d (target 2.0 and 1.0)",
+             name, real'(loads) / real'(hi - lo), real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), hi - lo,
+             RATE_FIRST, RATE_LAST);
   else
-    $display("%s: %0.3f stores/cycle over %0d steady cycles (target 1.0)", name, real'(stores) / real'(hi - lo + 1), hi - lo + 1);
+    $display("%s: %0.3f stores/cycle over %0d cycles of committed stores %0d to %0d (target 1.0)", name,
+             real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), hi - lo, RATE_FIRST, RATE_LAST);
   core.keep_data_log = 0;
   core.burst = 0;
   core.oldest_first = 0;
@@ -403,10 +413,11 @@ task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
     sv39_off(0);
     wait_cycles(4);
   end
-  if (with_loads && (loads < 2 * (hi - lo + 1) || stores < (hi - lo + 1)))
-    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below two loads and one store per cycle", name, loads, stores, hi - lo + 1);
-  if (!with_loads && stores < (hi - lo + 1))
-    $fatal(1, "%s: %0d stores in %0d cycles, below one store per cycle", name, stores, hi - lo + 1);
+  if (with_loads && (loads < 2 * (hi - lo) || RATE_LAST - RATE_FIRST < hi - lo))
+    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below two loads and one store per cycle", name, loads,
+           RATE_LAST - RATE_FIRST, hi - lo);
+  if (!with_loads && RATE_LAST - RATE_FIRST < hi - lo)
+    $fatal(1, "%s: %0d stores in %0d cycles, below one store per cycle", name, RATE_LAST - RATE_FIRST, hi - lo);
 endtask
 
 // SECONDARY MISS AT THE LAST GRANT BEAT
