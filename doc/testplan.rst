@@ -575,6 +575,11 @@ store_throughput_12lines       stores alone cycling over 12 lines held in M, fai
 store_throughput_12lines_loads the 12-line case beside two bank-disjoint hits per cycle, fails
                                below 2.0 and 1.0. The four-line case beside two loads is
                                ``store_throughput_interleaved``
+store_rate_12lines_words_loads thread 0 stores to one word of each of 12 lines held in M in
+                               sets 1, 4, 7 and so on to 34, the next line each store and the
+                               next word every 12 stores, beside two bank-disjoint hits per
+                               cycle of thread 1 over 4 lines, fails below 1.0 stores and 2.0
+                               loads, or if thread 1's loads end inside the window
 merge_last_beat                a secondary miss to the last beat with its S3 swept from three
                                cycles before to four after the last grant beat on both pipes,
                                prints each answer, checks value, one acquire and one late

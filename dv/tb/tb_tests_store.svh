@@ -420,6 +420,64 @@ task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
     $fatal(1, "%s: %0d stores in %0d cycles, below one store per cycle", name, RATE_LAST - RATE_FIRST, hi - lo);
 endtask
 
+// Thread 0 stores 8-byte words to 12 lines held in M in sets 1, 4, 7 and so on to 34, each
+// store to the next line and the same word, moving one word on every 12 stores. Thread 1
+// issues two hits per cycle beside it, pipe 0 on banks 0 to 3 and pipe 1 on banks 4 to 7,
+// over 4 lines in sets 2, 7, 12 and 17. Thread 1 is given more loads than the stores need,
+// so its stream outlasts the measured window.
+task automatic t_store_rate_words_loads(string name);
+  longint unsigned lines[$];
+  longint unsigned slines[$];
+  tb_op stores[$];
+  int sets[4] = '{2, 7, 12, 17};
+  int lo, hi, loads, other;
+  for (int i = 0; i < 4; i++) lines.push_back(priv_base(1) + longint'(sets[i]) * 64);
+  warm_lines(1, lines);
+  for (int i = 0; i < 12; i++) slines.push_back(priv_base(0) + 64'h10_0040 + longint'(i) * 64'hC0);
+  foreach (slines[i]) make_dirty(0, slines[i], 64'h1111_0000 + longint'(i));
+  core.oldest_first = 1;
+  core.burst = 1;
+  core.backoff_max = 0;
+  core.keep_data_log = 1;
+  core.data_log_cycle.delete();
+  core.data_log_thr.delete();
+  core.data_log_pipe.delete();
+  for (int i = 0; i < RATE_STORES + 1000; i++)
+    for (int p = 0; p < 2; p++) begin
+      tb_op op;
+      int bank;
+      bank = p ? 4 + i % 4 : i % 4;
+      op = ld(1, lines[i % 4] + longint'(bank) * 8, 3);
+      op.pipe_pref = p;
+    end
+  for (int i = 0; i < RATE_STORES; i++)
+    stores.push_back(st(0, slines[i % 12] + longint'(i / 12 % 8) * 8, 3, 64'h5A00_0000 + longint'(i)));
+  wait_core_idle("store rate beside the other thread's loads");
+  rate_window(name, stores, lo, hi);
+
+  // the loads must have run through the whole window
+  loads = 0;
+  other = 0;
+  foreach (core.data_log_cycle[i])
+    if (core.data_log_cycle[i] > lo && core.data_log_cycle[i] <= hi) begin
+      if (core.data_log_thr[i] == 1) loads++;
+      else other++;
+    end
+  if (core.data_log_cycle.size() == 0 || core.data_log_cycle[core.data_log_cycle.size() - 1] <= hi)
+    $fatal(1, "%s: the loads ended before the 4,800th store committed", name);
+  $display("%s: %0.3f stores/cycle of thread 0 and %0.3f loads/cycle of thread 1 over %0d cycles of committed stores %0d to %0d (target 1.0 and 2.0)",
+           name, real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), real'(loads) / real'(hi - lo), hi - lo, RATE_FIRST,
+           RATE_LAST);
+  core.keep_data_log = 0;
+  core.burst = 0;
+  core.oldest_first = 0;
+  core.backoff_max = 3;
+  if (other != 0) $fatal(1, "%s: %0d load answers of thread 0 in the window", name, other);
+  if (loads < 2 * (hi - lo) || RATE_LAST - RATE_FIRST < hi - lo)
+    $fatal(1, "%s: %0d stores and %0d loads in %0d cycles, below one store and two loads per cycle", name,
+           RATE_LAST - RATE_FIRST, loads, hi - lo);
+endtask
+
 // SECONDARY MISS AT THE LAST GRANT BEAT
 // The primary load asks for beat 0, so beat 1 is the last beat. The secondary load needs
 // beat 1 and is issued so that its S3, where it meets the MSHR file, falls from three cycles
@@ -992,6 +1050,7 @@ task automatic run_store_test(string name, output bit found);
     "store_throughput_4lines":      t_store_rate("store_throughput_4lines", 4, 0, 0);
     "store_throughput_12lines":     t_store_rate("store_throughput_12lines", 12, 0, 0);
     "store_throughput_12lines_loads": t_store_rate("store_throughput_12lines_loads", 12, 1, 0);
+    "store_rate_12lines_words_loads": t_store_rate_words_loads("store_rate_12lines_words_loads");
     "merge_last_beat":              t_merge_last_beat();
     "store_miss_after_load_fill":   t_store_miss_after_load_fill();
     "probe_during_partial_drain":   t_probe_during_partial_drain();
