@@ -549,6 +549,11 @@ store response per cycle from a store buffer that takes fewer than one store per
 target is one 8-byte store per cycle, and two loads per cycle where loads run beside the
 stores.
 
+A store commit is accepted while earlier committed stores still wait in the SQ, so the
+commits measure the rate at which stores leave the SQ only to within the thread's 24 SQ
+entries. A store buffer that falls short by fewer than 24 stores over the 4,000 of the
+window (about 0.6%) can therefore pass.
+
 ============================== =================================================================
 Test                           What it checks
 ============================== =================================================================
