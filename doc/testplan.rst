@@ -266,8 +266,8 @@ hit_latency                  112 warm loads of every size, sign and in-line misa
 two_loads_per_cycle          bank-disjoint hits on both pipes, prints loads/cycle over the
                              steady window, fails below 2.0
 store_throughput             two hits and one 8-byte store per step, stores streaming through
-                             warm lines, prints loads and stores per cycle, fails below 2.0
-                             and 1.0
+                             50 warm lines and wrapping, prints loads and stores per cycle over
+                             the commit window of the store path tests, fails below 2.0 and 1.0
 store_throughput_interleaved the same with stores cycling over four lines held in M, so each
                              commit meets a line whose buffer entry may be draining
 store_throughput_sv39        ``store_throughput`` with thread 0 in Sv39 on pages mapped one to
@@ -324,6 +324,15 @@ csr_regs                     reset values, zero mask stored as 0xFF, floor clamp
                              event counters match the model and clear on write
 refill_bw                    600 unit-stride misses against a 24-cycle L2, prints bytes/cycle
                              of refill, fails below 24
+refill_stream                4,000 unit-stride 8-byte misses of thread 0 against a 24-cycle L2,
+                             load i issued on pipe i mod 2, oldest ready first, a replayed load
+                             issued again in the next cycle. Fails if any whole 512-cycle window
+                             from 1,000 cycles after the first dispatch to the dispatch of the
+                             last load refills below 24 bytes/cycle, or if any load hit
+refill_stream_any_pipe       ``refill_stream`` with either pipe taking any load
+refill_stream_late_replay    ``refill_stream`` with a replayed load issued again 4 to 8 cycles
+                             after its answer, fails also if no load replayed
+refill_stream_pipe0          ``refill_stream`` with every load on pipe 0
 isolation                    way masks 0xF0 and 0x0F, thread 0 hits on pipe 0 solo and beside a
                              thread-1 miss storm on pipe 1, fails below 95% or above 2 cycles
 grant_fairness               two identical miss streams, 45% to 55% of grant beats per thread
@@ -533,10 +542,17 @@ Store path and corner-case tests
 --------------------------------
 
 These tests are in their own include of the testbench. The throughput tests print their
-figures in the form of ``store_throughput`` and measure over the same steady window, which
-starts 16 cycles after the first and ends 16 cycles before the last load value, or store
-response when no loads run. The target is one 8-byte store per cycle, and two loads per cycle
-where loads run beside the stores.
+figures in the form of ``store_throughput``. Each runs 4,864 stores and measures from the
+commit of the 800th store to the commit of the 4,800th, counting loads by their data answers
+in the same cycles. A shorter run fits in the SQ and the store buffer, and would keep one
+store response per cycle from a store buffer that takes fewer than one store per cycle. The
+target is one 8-byte store per cycle, and two loads per cycle where loads run beside the
+stores.
+
+A store commit is accepted while earlier committed stores still wait in the SQ, so the
+commits measure the rate at which stores leave the SQ only to within the thread's 24 SQ
+entries. A store buffer that falls short by fewer than 24 stores over the 4,000 of the
+window (about 0.6%) can therefore pass.
 
 ============================== =================================================================
 Test                           What it checks
@@ -564,6 +580,11 @@ store_throughput_12lines       stores alone cycling over 12 lines held in M, fai
 store_throughput_12lines_loads the 12-line case beside two bank-disjoint hits per cycle, fails
                                below 2.0 and 1.0. The four-line case beside two loads is
                                ``store_throughput_interleaved``
+store_rate_12lines_words_loads thread 0 stores to one word of each of 12 lines held in M in
+                               sets 1, 4, 7 and so on to 34, the next line each store and the
+                               next word every 12 stores, beside two bank-disjoint hits per
+                               cycle of thread 1 over 4 lines, fails below 1.0 stores and 2.0
+                               loads, or if thread 1's loads end inside the window
 merge_last_beat                a secondary miss to the last beat with its S3 swept from three
                                cycles before to four after the last grant beat on both pipes,
                                prints each answer, checks value, one acquire and one late

@@ -87,16 +87,18 @@ task automatic t_two_loads_per_cycle();
 endtask
 
 // Two loads and one store every cycle. The stores either stream through consecutive
-// words, filling one line after another, or cycle over four lines held in M, so that
-// every commit meets a line whose buffer entry may be draining. The Sv39 run maps the
-// pages one to one, so the stores translate through the store micro-TLB.
+// words, filling one line after another and wrapping over 50 lines, or cycle over four
+// lines held in M, so that every commit meets a line whose buffer entry may be draining.
+// The Sv39 run maps the pages one to one, so the stores translate through the store
+// micro-TLB.
 // A narrow store leaves part of its word unwritten, so the drain reads the word before it
 // writes it back, and the interface specification promises half the full-word rate.
 task automatic t_store_throughput(bit interleaved, bit sv39 = 0, bit narrow = 0);
   longint unsigned lines[$];
   longint unsigned slines[$];
   string name;
-  int first, last, lo, hi, loads, stores, walks, pipe1_held;
+  tb_op stores[$];
+  int lo, hi, loads, walks, pipe1_held;
   bit counting;
   name = narrow ? "store_throughput_narrow" : interleaved ? "store_throughput_interleaved" :
          sv39 ? "store_throughput_sv39" : "store_throughput";
@@ -134,7 +136,7 @@ task automatic t_store_throughput(bit interleaved, bit sv39 = 0, bit narrow = 0)
       if (rst_n && !iss_ld_ready[1]) pipe1_held++;
     end
   join_none
-  for (int i = 0; i < 400; i++) begin
+  for (int i = 0; i < RATE_STORES; i++) begin
     tb_op op;
     longint unsigned sa;
     for (int p = 0; p < 2; p++) begin
@@ -143,21 +145,16 @@ task automatic t_store_throughput(bit interleaved, bit sv39 = 0, bit narrow = 0)
       op = ld(0, lines[i % 8] + longint'(bank) * 8, 3);
       op.pipe_pref = p;
     end
-    sa = interleaved ? slines[i % 4] + longint'(i / 4 % 8) * 8 : slines[i / 8] + longint'(i % 8) * 8;
-    void'(st(0, sa, narrow ? 2 : 3, 64'h5A00_0000 + longint'(i)));
+    sa = interleaved ? slines[i % 4] + longint'(i / 4 % 8) * 8 : slines[i / 8 % 50] + longint'(i % 8) * 8;
+    stores.push_back(st(0, sa, narrow ? 2 : 3, 64'h5A00_0000 + longint'(i)));
   end
   wait_core_idle("loads and stores");
-  first = core.data_log_cycle[0];
-  last = core.data_log_cycle[core.data_log_cycle.size() - 1];
-  lo = first + 16;
-  hi = last - 16;
+  rate_window(name, stores, lo, hi);
   loads = 0;
-  stores = 0;
-  foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] >= lo && core.data_log_cycle[i] <= hi) loads++;
-  foreach (core.store_log_cycle[i]) if (core.store_log_cycle[i] >= lo && core.store_log_cycle[i] <= hi) stores++;
-  $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d steady cycles (target 2.0 and %s)",
-           name, real'(loads) / real'(hi - lo + 1), real'(stores) / real'(hi - lo + 1), hi - lo + 1,
-           narrow ? "0.5" : "1.0");
+  foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] > lo && core.data_log_cycle[i] <= hi) loads++;
+  $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d cycles of committed stores %0d to %0d (target 2.0 and %s)",
+           name, real'(loads) / real'(hi - lo), real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), hi - lo,
+           RATE_FIRST, RATE_LAST, narrow ? "0.5" : "1.0");
   counting = 0;
   if (sv39) begin
     // The micro-TLB starts empty, so the first store to each page refills it through pipe 1.
@@ -172,8 +169,9 @@ task automatic t_store_throughput(bit interleaved, bit sv39 = 0, bit narrow = 0)
   core.burst = 0;
   core.oldest_first = 0;
   core.backoff_max = 3;
-  if (loads < 2 * (hi - lo + 1) || (narrow ? 2 * stores < (hi - lo + 1) : stores < (hi - lo + 1)))
-    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below the target", name, loads, stores, hi - lo + 1);
+  if (loads < 2 * (hi - lo) || (narrow ? 2 * (RATE_LAST - RATE_FIRST) < hi - lo : RATE_LAST - RATE_FIRST < hi - lo))
+    $fatal(1, "%s: %0d loads and %0d stores in %0d cycles, below the target", name, loads, RATE_LAST - RATE_FIRST,
+           hi - lo);
 endtask
 
 task automatic t_miss_refill();
@@ -1092,6 +1090,76 @@ task automatic t_refill_bw();
   core.backoff_max = 3;
 endtask
 
+// One thread streams 8-byte loads over 4,000 consecutive lines, each a miss. Load i is
+// issued on pipe i mod 2 (order 0), on either pipe (1), on pipe i mod 2 with replays issued
+// again 4 to 8 cycles later (2), or on pipe 0 alone (3). The refill is counted in whole
+// 512-cycle windows from 1,000 cycles after the first dispatch up to the dispatch of the
+// last load, after which the LQ empties and the stream is no longer steady.
+task automatic t_refill_stream(string name, int order);
+  localparam int LOADS = 4000;
+  localparam int WINDOW = 512;
+  tb_op loads[$];
+  longint unsigned base;
+  int start, stop, windows, worst, total, refused, replays, missed;
+  int beats[$];
+  base = priv_base(0) + 64'h80_0000;
+  core.oldest_first = 1;
+  core.burst = 1;
+  core.backoff_min = (order == 2) ? 4 : 0;
+  core.backoff_max = (order == 2) ? 8 : 0;
+  l2.latency = 24;
+  l2.gnt_beat_cycle.delete();
+  l2.gnt_beat_line.delete();
+  for (int t = 0; t < 2; t++)
+    for (int c = 0; c < 6; c++) core.rpl[t][c] = 0;
+  for (int i = 0; i < LOADS; i++) begin
+    tb_op op;
+    op = ld(0, base + longint'(i) * 64, 3);
+    op.pipe_pref = (order == 1) ? -1 : (order == 3) ? 0 : i % 2;
+    loads.push_back(op);
+  end
+  wait_core_idle("refill stream");
+
+  // every load of the stream must have missed
+  start = loads[0].disp_cycle;
+  stop = loads[LOADS - 1].disp_cycle;
+  missed = 0;
+  foreach (loads[i]) if ((loads[i].kinds_seen >> LW_RSP_MISS) & 1) missed++;
+  if (missed != LOADS) $fatal(1, "%s: %0d of %0d loads were answered miss", name, missed, LOADS);
+
+  // grant beats of the stream per window
+  windows = (stop - start - 1000) / WINDOW;
+  if (windows < 10) $fatal(1, "%s: only %0d steady windows between cycles %0d and %0d", name, windows, start, stop);
+  for (int w = 0; w < windows; w++) beats.push_back(0);
+  foreach (l2.gnt_beat_cycle[i]) begin
+    int w;
+    if (l2.gnt_beat_line[i] < (base >> 6) || l2.gnt_beat_line[i] >= (base >> 6) + LOADS) continue;
+    if (l2.gnt_beat_cycle[i] < start + 1000) continue;
+    w = (l2.gnt_beat_cycle[i] - start - 1000) / WINDOW;
+    if (w < windows) beats[w]++;
+  end
+  worst = beats[0];
+  total = 0;
+  foreach (beats[w]) begin
+    total += beats[w];
+    if (beats[w] < worst) worst = beats[w];
+  end
+  refused = core.rpl[0][LW_RPL_QUOTA];
+  replays = 0;
+  for (int c = 0; c < 6; c++) replays += core.rpl[0][c];
+  $display("%s: %0.2f bytes/cycle of refill over %0d windows of %0d cycles, lowest window %0.2f (target at least 24), %0d replays, %0d of them mshr_quota",
+           name, real'(total * 32) / real'(windows * WINDOW), windows, WINDOW, real'(worst * 32) / real'(WINDOW), replays, refused);
+  if (order == 2 && replays == 0) $fatal(1, "%s: no load was replayed, so the late reissue was never used", name);
+  core.oldest_first = 0;
+  core.burst = 0;
+  core.backoff_min = 0;
+  core.backoff_max = 3;
+  foreach (beats[w])
+    if (beats[w] * 32 < 24 * WINDOW)
+      $fatal(1, "%s: %0d bytes in window %0d (cycles %0d to %0d), below 24 bytes/cycle", name, beats[w] * 32, w,
+             start + 1000 + w * WINDOW, start + 1000 + (w + 1) * WINDOW - 1);
+endtask
+
 // Thread 0 hit loads on pipe 0 with rare misses, measured over a fixed window.
 task automatic iso_phase(bit storm, int phase, output real rate, output int worst);
   tb_op t0[$];
@@ -1627,6 +1695,10 @@ task automatic run_test(string name);
     "reset_mid_traffic":           t_reset_mid_traffic();
     "csr_regs":                    begin t_csr_regs(); counters = 1; end
     "refill_bw":                   t_refill_bw();
+    "refill_stream":               t_refill_stream("refill_stream", 0);
+    "refill_stream_any_pipe":      t_refill_stream("refill_stream_any_pipe", 1);
+    "refill_stream_late_replay":   t_refill_stream("refill_stream_late_replay", 2);
+    "refill_stream_pipe0":         t_refill_stream("refill_stream_pipe0", 3);
     "isolation":                   t_isolation();
     "grant_fairness":              t_grant_fairness();
     "tlb_sv39":                    t_tlb_sv39();
