@@ -247,6 +247,9 @@ The interface specification leaves a few choices open. We assume:
   These are four GrantAcks ahead on the release channel, the L2 model's 24-cycle grant
   latency (the GetM may have waited for the entry), two beats, and 64 cycles for the
   drain and the victim.
+* The SQ occupancy counter counts committed stores that have not yet left the SQ. The
+  specification gives no bound on how soon a committed store leaves the SQ, so
+  ``fence_other_thread_cap`` holds it to the FENCE's 64 cycles.
 * For ``isolation`` the time from a thread-0 miss to its MSHR is the number of cycles
   between the first issue of the load and the issue that was answered miss, measured on
   the response ports. It is zero when the first issue gets an MSHR, and one
@@ -305,6 +308,12 @@ drain_fairness               both threads commit store streams, each thread comm
 sq_full_isolation            thread 1 fills its SQ half, thread 0 runs 400 operations with no
                              refused slot
 lq_full_isolation            the same with the LQ half
+fence_other_thread_cap       thread 0 commits 20 store misses against an L2 that answers after
+                             1,500 cycles, so 12 take its store buffer lines and 8 wait in its
+                             SQ. Thread 1 then commits a store to a line it holds in M and
+                             presents a FENCE, which must be accepted within 64 cycles of the
+                             commit, and its SQ occupancy must drop to the FENCE alone in that
+                             time
 store_miss_getm              a store to a missing line uses GetM
 store_miss_upgrade           a store to an S line uses Upgrade answered by Grant
 upgrade_probed_away          toN takes the S copy while the Upgrade waits, GrantData M follows,

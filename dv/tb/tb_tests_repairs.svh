@@ -172,11 +172,87 @@ task automatic t_sc_fail_drained_store();
     $fatal(1, "sc_fail_drained_store: %0d of %0d cases broke the LR/SC rule, first: %s", failures.size(), idx, failures[0]);
 endtask
 
+// FENCE BESIDE THE OTHER THREAD'S STORE BUFFER CAP
+localparam longint unsigned CAP_REGION = 64'h5_0000;
+localparam int CAP_STORES  = 20;
+localparam int CAP_LATENCY = 1500;
+
+task automatic t_fence_other_thread_cap();
+  longint unsigned mine[$];
+  tb_op storm[$];
+  tb_op s, f;
+  longint unsigned sq0, csb0, sq1, csb1;
+  int c, left, acquires;
+  bit done;
+
+  // thread 1 holds four lines in M
+  for (int i = 0; i < 4; i++) mine.push_back(set_line(priv_base(1) + CAP_REGION, i, 0));
+  foreach (mine[i]) void'(st(1, mine[i] + 8, 3, rnd64()));
+  void'(fence(1));
+  wait_core_idle("fence_other_thread_cap lines");
+  wait_l2_quiet(8);
+
+  // thread 0 fills its store buffer lines with misses, the rest wait committed in its SQ
+  l2.latency = CAP_LATENCY;
+  for (int i = 0; i < CAP_STORES; i++)
+    storm.push_back(st(0, set_line(priv_base(0) + CAP_REGION, 8 + 2 * i, 0) + 16, 3, rnd64()));
+  foreach (storm[i]) wait_committed(storm[i], "fence_other_thread_cap");
+  wait_cycles(200);
+  csr_read(LW_CSR_CNT_T0 + 8 * LW_CNT_SQ_OCC, sq0);
+  csr_read(LW_CSR_CNT_T0 + 8 * LW_CNT_CSB_OCC, csb0);
+  if (csb0 != CSB_TMAX || sq0 != CAP_STORES - CSB_TMAX)
+    $fatal(1, "fence_other_thread_cap: thread 0 SQ occupancy %0d and CSB occupancy %0d, the case needs %0d and %0d",
+           sq0, csb0, CAP_STORES - CSB_TMAX, CSB_TMAX);
+
+  // timed store and FENCE of thread 1
+  acquires = acq_n(mine[0]);
+  s = st(1, mine[0] + 24, 3, rnd64());
+  f = fence(1);
+  wait_committed(s, "fence_other_thread_cap");
+  c = s.commit_cycle;
+
+  // Only the store and the FENCE are in thread 1's SQ, so a reading of 1 or 0 means the store has left.
+  left = -1;
+  sq1 = 0;
+  csb1 = 0;
+  fork
+    begin
+      while (left < 0 && cyc <= c + HOT_BOUND) begin
+        csr_read(LW_CSR_CNT_T1 + 8 * LW_CNT_SQ_OCC, sq1);
+        csr_read(LW_CSR_CNT_T1 + 8 * LW_CNT_CSB_OCC, csb1);
+        if (sq1 <= 1) left = cyc;
+      end
+    end
+    begin
+      while (!f.committed && cyc <= c + HOT_BOUND) @(negedge clk);
+    end
+  join
+  done = f.committed && f.commit_cycle <= c + HOT_BOUND;
+  if (acq_n(mine[0]) != acquires)
+    $fatal(1, "fence_other_thread_cap: thread 1's line %h was acquired in the window, the bound does not apply", mine[0]);
+  if (left < 0 || !done) begin
+    csr_read(LW_CSR_CNT_T0 + 8 * LW_CNT_SQ_OCC, sq0);
+    csr_read(LW_CSR_CNT_T0 + 8 * LW_CNT_CSB_OCC, csb0);
+    $display("fence_other_thread_cap: at cycle %0d thread 0 SQ %0d CSB %0d, thread 1 SQ %0d CSB %0d", cyc, sq0, csb0, sq1, csb1);
+    if (left < 0)
+      $display("fence_other_thread_cap: thread 1's committed store was still in its SQ %0d cycles after its commit, with %0d of its %0d store buffer lines in use",
+               HOT_BOUND, csb1, CSB_TMAX);
+    if (!done)
+      $fatal(1, "fence_other_thread_cap: %s not accepted by cycle %0d, %0d cycles after %s committed to a line held in M",
+             core.opname(f), c + HOT_BOUND, HOT_BOUND, core.opname(s));
+    $fatal(1, "fence_other_thread_cap: thread 1's committed store did not leave its SQ while its thread had store buffer lines free");
+  end
+  $display("fence_other_thread_cap: thread 0 at its cap of %0d store buffer lines with %0d stores waiting in its SQ, thread 1's store left its SQ by cycle c+%0d, FENCE accepted in c+%0d (bound %0d)",
+           CSB_TMAX, CAP_STORES - CSB_TMAX, left - c, f.commit_cycle - c, HOT_BOUND);
+  l2.latency = 24;
+endtask
+
 // TEST TABLE
 task automatic run_repairs_test(string name, output bit found);
   found = 1;
   case (name)
     "sc_fail_drained_store": t_sc_fail_drained_store();
+    "fence_other_thread_cap": t_fence_other_thread_cap();
     default: begin
       found = 0;
       return;
