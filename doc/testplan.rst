@@ -250,6 +250,9 @@ The interface specification leaves a few choices open. We assume:
 * The SQ occupancy counter counts committed stores that have not yet left the SQ. The
   specification gives no bound on how soon a committed store leaves the SQ, so
   ``fence_other_thread_cap`` holds it to the FENCE's 64 cycles.
+* The core takes the trap of a load answered with an exception and never presents its
+  commit. The specification does not say whether such a commit is accepted, so
+  ``except_load_no_report`` checks the order violation port only.
 * For ``isolation`` the time from a thread-0 miss to its MSHR is the number of cycles
   between the first issue of the load and the issue that was answered miss, measured on
   the response ports. It is zero when the first issue gets an MSHR, and one
@@ -301,6 +304,13 @@ fwd_from_csb                 committed bytes of a missing line answer data in fo
                              partial cover replays ``fwd_partial``
 st_ld_violation              stale loads reported when the store resolves later or in the same
                              cycle, the older of two reported, no report without overlap
+except_load_no_report        31 loads bring the thread's LQ index back to the entry of a
+                             performed load of a word. A store to that word and a younger load
+                             that takes the entry follow, the load answers the misaligned
+                             exception (it crosses a line) or, in Sv39, a page fault, and the
+                             store is issued 0 to 3 cycles after that answer. No order
+                             violation may come in the next 16 cycles, on both threads and
+                             pipes
 coalesce                     96 committed stores to one held line commit, CSB occupancy reads
                              1, one GetM
 drain_fairness               both threads commit store streams, each thread commits in every

@@ -247,12 +247,118 @@ task automatic t_fence_other_thread_cap();
   l2.latency = 24;
 endtask
 
+// EXCEPTED LOAD IN A REUSED LQ ENTRY
+localparam longint unsigned EXC_OLD   = 64'h72_0010;  // store and the entry's previous load
+localparam longint unsigned EXC_OTHER = 64'h72_0080;  // line of the loads that bring the index round
+localparam longint unsigned EXC_CROSS = 64'h73_00fb;  // crosses into the next line
+localparam longint unsigned EXC_FAULT = 64'h73_00f8;  // on an unmapped page in Sv39
+
+task automatic except_case(int t, bit fault, int pipe, int gap, output int reports);
+  tb_op first, s, l;
+  int prior, lrob, li, start, planned;
+  string what;
+  what = fault ? "page fault" : "misaligned";
+
+  // entry i holds a performed load of EXC_OLD, and the LQ index comes round to i again
+  set_manual(t, 0);
+  core.auto_commit[t] = 1;
+  void'(st(t, EXC_OLD + 32, 3, rnd64()));
+  first = ld(t, EXC_OLD, 3);
+  for (int k = 1; k < LQ_N; k++) void'(ld(t, EXC_OTHER + longint'(8 * (k % 8)), 3));
+  wait_thread_idle(t, "except_load_no_report");
+  if (!first.has_value) $fatal(1, "except_load_no_report: %s got no data", core.opname(first));
+  if (core.next_lq[t] != first.lq) $fatal(1, "except_load_no_report: next LQ index %0d, the case needs %0d", core.next_lq[t], first.lq);
+
+  // store, then the younger load that takes the entry and an exception
+  set_manual(t, 1);
+  core.auto_commit[t] = 0;
+  s = st(t, EXC_OLD, 3, rnd64());
+  l = ld(t, fault ? EXC_FAULT : EXC_CROSS, 3);
+  wait_dispatched(l);
+  if (l.lq != first.lq) $fatal(1, "except_load_no_report: %s given LQ %0d, the case needs %0d", core.opname(l), l.lq, first.lq);
+  lrob = l.rob;
+  prior = core.ordv_count[t];
+
+  // In Sv39 the first issue replays tlb_miss and walks, and the kept fault answers the next.
+  if (fault) begin
+    issue_now(l, pipe);
+    if (l.excepted || l.rsp_kind != LW_RSP_REPLAY || l.rsp_cause != LW_RPL_TLB_MISS)
+      $fatal(1, "except_load_no_report: %s first answered kind %0d cause %0d, expected replay tlb_miss", core.opname(l), l.rsp_kind, l.rsp_cause);
+    wait_cycles(48);
+  end
+  ask_issue(l, pipe);
+  start = cyc;
+  while (!l.in_pipe) begin
+    @(negedge clk);
+    if (cyc - start > 200) $fatal(1, "except_load_no_report: %s not issued", core.opname(l));
+  end
+  li = l.last_issue;
+  planned = li + 4 + gap;
+  wait_until_cycle(planned - 2);
+  ask_issue(s, 0);
+  while (s.last_issue < 0 || s.in_pipe) @(negedge clk);
+  if (!l.excepted || l.exc_cause != (fault ? LW_EXC_PAGE : LW_EXC_MISALIGN))
+    $fatal(1, "except_load_no_report: %s answered kind %0d cause %0d, the case needs the %s exception", core.opname(l), l.rsp_kind, l.rsp_cause, what);
+  if (s.last_issue != planned || !s.addr_done)
+    $fatal(1, "except_load_no_report: %s issued in cycle %0d with response kind %0d, the case needs done for an issue in cycle %0d",
+           core.opname(s), s.last_issue, s.rsp_kind, planned);
+
+  // Reports come from the store's address check, and the excepted load stays unflushed
+  // while the store is uncommitted.
+  wait_cycles(16);
+  reports = core.ordv_count[t] - prior;
+  if (reports > 0 && core.last_ordv_rob[t] != lrob)
+    $fatal(1, "except_load_no_report: order violation named T%0d rob %0d, neither load of the case", t, core.last_ordv_rob[t]);
+  if (reports > 0)
+    $display("except_load_no_report: T%0d pipe %0d, %s: %s answered in cycle %0d, %s issued %0d cycles later, reported on the order violation port",
+             t, pipe, what, core.opname(l), li + 4, core.opname(s), gap);
+  set_manual(t, 0);
+  core.auto_commit[t] = 1;
+  wait_thread_idle(t, "except_load_no_report");
+endtask
+
+task automatic t_except_load_no_report();
+  int cases, reported;
+  cases = 0;
+  reported = 0;
+  warm_lines(0, '{EXC_OLD, EXC_OTHER, EXC_CROSS & ~64'h3f, (EXC_CROSS & ~64'h3f) + 64});
+  for (int t = 0; t < 2; t++)
+    for (int pipe = 0; pipe < 2; pipe++)
+      for (int gap = 0; gap < 4; gap++) begin
+        int n;
+        except_case(t, 0, pipe, gap, n);
+        cases++;
+        reported += n > 0;
+      end
+  $display("except_load_no_report: misaligned loads, %0d of %0d cases reported", reported, cases);
+
+  // Sv39, the entry's page mapped one to one and the faulting page unmapped
+  for (int t = 0; t < 2; t++) begin
+    sv39_on(t, 5 + t);
+    model.map_page(t, EXC_OLD, EXC_OLD >> 12, PTE_RWD);
+  end
+  wait_cycles(4);
+  for (int t = 0; t < 2; t++)
+    for (int gap = 0; gap < 4; gap++) begin
+      int n;
+      except_case(t, 1, t, gap, n);
+      cases++;
+      reported += n > 0;
+    end
+  for (int t = 0; t < 2; t++) sv39_off(t);
+  wait_cycles(4);
+  $display("except_load_no_report: %0d of %0d cases with a misaligned or page-faulting load reported", reported, cases);
+  if (reported > 0)
+    $fatal(1, "except_load_no_report: %0d of %0d loads answered with an exception were reported for a store they do not overlap", reported, cases);
+endtask
+
 // TEST TABLE
 task automatic run_repairs_test(string name, output bit found);
   found = 1;
   case (name)
     "sc_fail_drained_store": t_sc_fail_drained_store();
     "fence_other_thread_cap": t_fence_other_thread_cap();
+    "except_load_no_report": t_except_load_no_report();
     default: begin
       found = 0;
       return;
