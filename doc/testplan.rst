@@ -247,6 +247,12 @@ The interface specification leaves a few choices open. We assume:
   These are four GrantAcks ahead on the release channel, the L2 model's 24-cycle grant
   latency (the GetM may have waited for the entry), two beats, and 64 cycles for the
   drain and the victim.
+* The SQ occupancy counter counts committed stores that have not yet left the SQ. The
+  specification gives no bound on how soon a committed store leaves the SQ, so
+  ``fence_other_thread_cap`` holds it to the FENCE's 64 cycles.
+* The core takes the trap of a load answered with an exception and never presents its
+  commit. The specification does not say whether such a commit is accepted, so
+  ``except_load_no_report`` checks the order violation port only.
 * For ``isolation`` the time from a thread-0 miss to its MSHR is the number of cycles
   between the first issue of the load and the issue that was answered miss, measured on
   the response ports. It is zero when the first issue gets an MSHR, and one
@@ -298,6 +304,13 @@ fwd_from_csb                 committed bytes of a missing line answer data in fo
                              partial cover replays ``fwd_partial``
 st_ld_violation              stale loads reported when the store resolves later or in the same
                              cycle, the older of two reported, no report without overlap
+except_load_no_report        31 loads bring the thread's LQ index back to the entry of a
+                             performed load of a word. A store to that word and a younger load
+                             that takes the entry follow, the load answers the misaligned
+                             exception (it crosses a line) or, in Sv39, a page fault, and the
+                             store is issued 0 to 3 cycles after that answer. No order
+                             violation may come in the next 16 cycles, on both threads and
+                             pipes
 coalesce                     96 committed stores to one held line commit, CSB occupancy reads
                              1, one GetM
 drain_fairness               both threads commit store streams, each thread commits in every
@@ -305,6 +318,12 @@ drain_fairness               both threads commit store streams, each thread comm
 sq_full_isolation            thread 1 fills its SQ half, thread 0 runs 400 operations with no
                              refused slot
 lq_full_isolation            the same with the LQ half
+fence_other_thread_cap       thread 0 commits 20 store misses against an L2 that answers after
+                             1,500 cycles, so 12 take its store buffer lines and 8 wait in its
+                             SQ. Thread 1 then commits a store to a line it holds in M and
+                             presents a FENCE, which must be accepted within 64 cycles of the
+                             commit, and its SQ occupancy must drop to the FENCE alone in that
+                             time
 store_miss_getm              a store to a missing line uses GetM
 store_miss_upgrade           a store to an S line uses Upgrade answered by Grant
 upgrade_probed_away          toN takes the S copy while the Upgrade waits, GrantData M follows,
@@ -371,6 +390,15 @@ lr_sc_success                LR.W, LR.D and SC on missing, S, E and M lines of b
                              presented early and must wait for the late answer
 sc_fail_store                the SC answers 1 after the other thread's store, byte store or AMO
                              to its line, and 0 after a store to another line
+sc_fail_drained_store        thread 1 runs LR.D and SC.D on a word while thread 0 stores to the
+                             same word and FENCEs. The store is issued from 20 cycles before to
+                             20 after the SC on a line held in M, and from 20 before to 20 after
+                             the release of the LR's held GetM on a missing line. When the LR
+                             read the value from before the store and the SC succeeded, both
+                             threads must read the store's value at the end. Fails unless each
+                             sweep has both SC results and a store written between the LR's
+                             read and the SC's answer, and unless a store of the missing sweep
+                             waited for the LR's fill
 sc_fail_probe                the SC answers 1 after a toN or toS probe answered between LR and
                              SC, a probe behind the LR's hold waits at most 64 cycles plus the
                              allowance, 128 when it races the SC
