@@ -86,10 +86,13 @@ module lw_lq #(
   localparam ENTRIES = 2 * LQ_ENTRIES;
 
   // LOAD STATES
+  // Address held (ISSUED, DONE) and performed (DONE, FAULT) are one state bit each, so the
+  // searches decode them from a single flop. A load that takes an exception records no
+  // address, and FAULT keeps the entry's last address out of both searches.
   localparam LQ_ST_W = 2;
   localparam LQ_IDLE = 2'd0;  // not issued, or replayed
-  localparam LQ_ISSUED = 2'd1;
-  localparam LQ_WAIT = 2'd2;  // miss, answer on the late port
+  localparam LQ_ISSUED = 2'd1;  // address recorded, value to come
+  localparam LQ_FAULT = 2'd2;  // exception, no address
   localparam LQ_DONE = 2'd3;  // performed
 
   // POINTER ARITHMETIC
@@ -342,7 +345,8 @@ module lw_lq #(
         if (ld_rsp_valid[p] && ent_valid[rsp_ent[p]]) begin
           case (ld_rsp_kind[2*p+:2])
             LW_RSP_REPLAY: ent_state[rsp_ent[p]] <= LQ_IDLE;
-            LW_RSP_MISS:   ent_state[rsp_ent[p]] <= LQ_WAIT;
+            LW_RSP_MISS:   ent_state[rsp_ent[p]] <= LQ_ISSUED;
+            LW_RSP_EXC:    ent_state[rsp_ent[p]] <= LQ_FAULT;
             default:       ent_state[rsp_ent[p]] <= LQ_DONE;
           endcase
         end

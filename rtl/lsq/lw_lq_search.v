@@ -42,8 +42,9 @@ module lw_lq_search #(
 
   localparam LQ_PTR_W = LQ_IDX_W + 1;
   localparam ENTRIES = 2 * LQ_ENTRIES;
+  localparam LQ_ISSUED = 2'd1;
+  localparam LQ_FAULT = 2'd2;
   localparam LQ_DONE = 2'd3;
-  localparam LQ_IDLE = 2'd0;
 
   function [LQ_IDX_W-1:0] age_of;
     input [LQ_IDX_W-1:0] idx;
@@ -91,6 +92,8 @@ module lw_lq_search #(
   // A load in S2 writes its entry at the end of the cycle, so its address is taken from
   // the pipe here.
   reg     [ ENTRIES-1:0] in_s2;
+  reg     [ ENTRIES-1:0] held;
+  reg     [ ENTRIES-1:0] performed;
   reg     [    PA_W-1:0] eff_pa  [0:ENTRIES-1];
   reg     [ ENTRIES-1:0] passed;
   reg     [ ENTRIES-1:0] recorded;
@@ -121,9 +124,11 @@ module lw_lq_search #(
           eff_pa[e]   = pipe_addr_pa_s2[p*PA_W+:PA_W];
         end
       end
-      passed[e] = lq_valid[e] && (lq_state[2*e+:2] != LQ_IDLE || in_s2[e]);
-      recorded[e] = lq_valid[e] && lq_state[2*e+:2] != LQ_IDLE && ~in_s2[e];
-      unperf[e] = lq_valid[e] && (lq_state[2*e+:2] != LQ_DONE || in_s2[e]);
+      held[e] = lq_state[2*e+:2] == LQ_ISSUED || lq_state[2*e+:2] == LQ_DONE;
+      performed[e] = lq_state[2*e+:2] == LQ_DONE || lq_state[2*e+:2] == LQ_FAULT;
+      passed[e] = lq_valid[e] && (held[e] || in_s2[e]);
+      recorded[e] = lq_valid[e] && held[e] && ~in_s2[e];
+      unperf[e] = lq_valid[e] && (~performed[e] || in_s2[e]);
       age[e]    = age_of(ent_idx[e], head_idx[e>=LQ_ENTRIES]);
     end
   end

@@ -73,6 +73,7 @@ module lsq_bench #(
   localparam int LD_ISSUED = 1;
   localparam int LD_WAIT = 2;
   localparam int LD_DONE = 3;
+  localparam int LD_FAULT = 4;  // answered with an exception, holds no address
 
   // DUT PORTS
   logic                      rst_n;
@@ -329,6 +330,7 @@ module lsq_bench #(
     int          idx;
     logic [43:0] pa;
     logic [1:0]  size;
+    logic        fault;  // crosses a line or faults, so S2 broadcasts nothing
   } pipe_t;
 
   typedef struct {
@@ -454,6 +456,8 @@ module lsq_bench #(
   int                        n_st_exc;
   int                        n_st_replay;
   int                        n_ld_commit;
+  int                        n_ld_fault;
+  int                        n_exc_case;
 
   // RANDOM NUMBERS
   logic       [        63:0] rng;
@@ -819,7 +823,7 @@ module lsq_bench #(
       s1[p].valid = 1'b0;
       s1_bad[p] = 1'b0;
       if (s2[p].valid && find_ld(s2[p].thread, s2[p].seq) < 0) s2[p].valid = 1'b0;
-      if (s2[p].valid) begin
+      if (s2[p].valid && !s2[p].fault) begin
         pipe_addr_valid_s2[p]                     = 1'b1;
         pipe_addr_thread_s2[p]                    = s2[p].thread[0];
         pipe_addr_lq_idx_s2[p*LQ_IDX_W+:LQ_IDX_W] = s2[p].idx[LQ_IDX_W-1:0];
@@ -859,6 +863,7 @@ module lsq_bench #(
         s1[p].idx                            = lq[t][i].idx;
         s1[p].size                           = lq[t][i].size;
         s1[p].pa                             = gen_pa(lq[t][i].size, 1'b0);
+        s1[p].fault                          = chance(4);
         pipe_rd_idx_s1[p*LQ_IDX_W+:LQ_IDX_W] = lq[t][i].idx[LQ_IDX_W-1:0];
       end
     end
@@ -1419,7 +1424,7 @@ module lsq_bench #(
   // MODEL STEP
   function automatic bit in_s2_now(int t, int seq, output logic [43:0] pa);
     for (int p = 0; p < 2; p++) begin
-      if (s2[p].valid && s2[p].thread == t && s2[p].seq == seq) begin
+      if (s2[p].valid && !s2[p].fault && s2[p].thread == t && s2[p].seq == seq) begin
         pa = s2[p].pa;
         return 1'b1;
       end
@@ -1462,13 +1467,13 @@ module lsq_bench #(
 
     // expected S3 of loads in S2 now
     for (int p = 0; p < 2; p++) begin
-      exp_s3_v[p]  = s2[p].valid;
+      exp_s3_v[p]  = s2[p].valid && !s2[p].fault;
       exp_hit[p]   = 1'b0;
       exp_part[p]  = 1'b0;
       exp_rep[p]   = 1'b0;
       exp_data[p]  = '0;
       exp_bytes[p] = bytes_of(s2[p].size);
-      if (s2[p].valid) begin
+      if (exp_s3_v[p]) begin
         int t;
         int li;
         int best;
@@ -1520,7 +1525,7 @@ module lsq_bench #(
         si = find_st(t, st_fl[q].seq);
         for (int i = 0; i < lq[t].size(); i++) begin
           if (lq[t][i].num < sq[t][si].ld_before) continue;
-          if (lq[t][i].state == LD_IDLE || in_s2[t][i]) continue;
+          if (lq[t][i].state == LD_IDLE || lq[t][i].state == LD_FAULT || in_s2[t][i]) continue;
           if (!overlap(lq[t][i].pa, lq[t][i].size, st_fl[q].pa, sq[t][si].size)) continue;
           flag_new[t][i] = 1'b1;
           if (lq[t][i].addr_cyc == cyc - 1) n_viol_s2++;
@@ -1546,10 +1551,10 @@ module lsq_bench #(
         bit older_unperf;
         bit hit_now;
         bit hit_prev;
-        if (lq[t][i].state == LD_IDLE && !in_s2[t][i]) continue;
+        if ((lq[t][i].state == LD_IDLE || lq[t][i].state == LD_FAULT) && !in_s2[t][i]) continue;
         older_unperf = 1'b0;
         for (int j = 0; j < i; j++)
-        if (lq[t][j].state != LD_DONE || in_s2[t][j]) older_unperf = 1'b1;
+        if ((lq[t][j].state != LD_DONE && lq[t][j].state != LD_FAULT) || in_s2[t][j]) older_unperf = 1'b1;
         if (!older_unperf) continue;
         hit_now  = 1'b0;
         hit_prev = 1'b0;
@@ -1589,7 +1594,7 @@ module lsq_bench #(
             late_q.push_back('{due: cyc + 2 + rnd(20), thread: t, seq: lq[t][i].seq});
           end
           LW_RSP_EXC: begin
-            lq[t][i].state = LD_DONE;
+            lq[t][i].state = LD_FAULT;
             lq[t][i].busy  = 1'b0;
             lq[t][i].exc   = 1'b1;
           end
@@ -1626,10 +1631,15 @@ module lsq_bench #(
         int i;
         int kind;
         i = find_ld(s2[p].thread, s2[p].seq);
-        lq[s2[p].thread][i].state    = LD_ISSUED;
-        lq[s2[p].thread][i].pa       = s2[p].pa;
-        lq[s2[p].thread][i].addr_cyc = cyc;
-        if (exp_rep[p] || exp_part[p]) kind = LW_RSP_REPLAY;
+        if (!s2[p].fault) begin
+          lq[s2[p].thread][i].state    = LD_ISSUED;
+          lq[s2[p].thread][i].pa       = s2[p].pa;
+          lq[s2[p].thread][i].addr_cyc = cyc;
+        end
+        if (s2[p].fault) begin
+          kind = LW_RSP_EXC;
+          n_ld_fault++;
+        end else if (exp_rep[p] || exp_part[p]) kind = LW_RSP_REPLAY;
         else begin
           int r;
           r = rnd(100);
@@ -1803,6 +1813,168 @@ module lsq_bench #(
     end
   endtask
 
+  // EXCEPTED LOADS
+  // Directed cases on a reset queue of thread 0. Load A to 0x720010 performs and commits in
+  // an entry, and loads to another line are committed until load B, younger than a store
+  // S to A's bytes, gets the same entry. B is answered with an exception and never records
+  // an address, so neither the store nor a notification of A's line may report it. Load C,
+  // older than S and never issued, keeps B's hazard case open.
+  localparam logic [43:0] EXC_PA = 44'h720010;
+  localparam logic [43:0] EXC_OTHER_PA = 44'h7400c0;
+
+  logic [7:0] exc_rob;
+  int         exc_reports;
+  logic [7:0] exc_report_rob;
+
+  task automatic exc_next();
+    #1;
+    if (ordv_valid) begin
+      exc_reports++;
+      exc_report_rob = ordv_rob;
+      if (ordv_thread !== 1'b0) fail("excepted load case: report for thread 1");
+    end
+    @(negedge clk);
+    drive_idle();
+    csb_cmt_ready = 1'b1;
+  endtask
+
+  task automatic exc_wait(int cycles);
+    for (int c = 0; c < cycles; c++) exc_next();
+  endtask
+
+  task automatic exc_dispatch_load(output int idx, output logic [7:0] rob);
+    disp_ld_valid[0]  = 1'b1;
+    disp_ld_thread[0] = 1'b0;
+    disp_ld_rob[7:0]  = exc_rob;
+    disp_ld_size[1:0] = LW_SIZE_D;
+    #1;
+    if (disp_ld_ready[0] !== 1'b1) fail("excepted load case: load dispatch refused");
+    idx = disp_ld_lq_idx[LQ_IDX_W-1:0];
+    rob = exc_rob;
+    exc_rob++;
+    exc_next();
+  endtask
+
+  // S2 broadcast when record is set, then the response three cycles later
+  task automatic exc_perform(int idx, bit record, logic [43:0] pa, logic [1:0] kind);
+    if (record) begin
+      pipe_addr_valid_s2[0]             = 1'b1;
+      pipe_addr_thread_s2[0]            = 1'b0;
+      pipe_addr_lq_idx_s2[LQ_IDX_W-1:0] = idx[LQ_IDX_W-1:0];
+      pipe_addr_pa_s2[PA_W-1:0]         = pa;
+      pipe_addr_size_s2[1:0]            = LW_SIZE_D;
+    end
+    exc_wait(3);
+    ld_rsp_valid[0]             = 1'b1;
+    ld_rsp_thread[0]            = 1'b0;
+    ld_rsp_lq_idx[LQ_IDX_W-1:0] = idx[LQ_IDX_W-1:0];
+    ld_rsp_kind[1:0]            = kind;
+    exc_next();
+  endtask
+
+  task automatic exc_commit_load(int idx);
+    cmt_ld_valid[0]             = 1'b1;
+    cmt_ld_thread[0]            = 1'b0;
+    cmt_ld_lq_idx[LQ_IDX_W-1:0] = idx[LQ_IDX_W-1:0];
+    #1;
+    if (cmt_ld_ready[0] !== 1'b1) fail("excepted load case: commit of a performed load refused");
+    exc_next();
+  endtask
+
+  // Events after B's exception, in its cycles: S issued delay cycles later, or a probe
+  // notification of A's line. With younger set, load D after B reads A's bytes first, and
+  // it must be the one load reported.
+  task automatic exc_case(int delay, bit own, bit younger, bit by_ntf);
+    int         a_idx;
+    int         b_idx;
+    int         c_idx;
+    int         d_idx;
+    int         idx;
+    int         sq_idx;
+    logic [7:0] rob;
+    logic [7:0] d_rob;
+
+    run_reset(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    drive_idle();
+    exc_rob     = 8'd0;
+    exc_reports = 0;
+
+    // A, then loads to another line until the entry comes round again
+    exc_dispatch_load(a_idx, rob);
+    exc_perform(a_idx, 1'b1, own ? EXC_OTHER_PA : EXC_PA, LW_RSP_DATA);
+    exc_commit_load(a_idx);
+    for (int k = 1; k < LQ_ENTRIES - 1; k++) begin
+      exc_dispatch_load(idx, rob);
+      exc_perform(idx, 1'b1, EXC_OTHER_PA + 44'(8 * k), LW_RSP_DATA);
+      exc_commit_load(idx);
+    end
+
+    // C, S and B in program order
+    exc_dispatch_load(c_idx, rob);
+    disp_st_valid  = 1'b1;
+    disp_st_thread = 1'b0;
+    disp_st_rob    = exc_rob;
+    disp_st_op     = LW_SOP_STORE;
+    disp_st_size   = LW_SIZE_D;
+    disp_st_pos    = LW_SPOS_FIRST;
+    #1;
+    if (disp_st_ready !== 1'b1) fail("excepted load case: store dispatch refused");
+    sq_idx = disp_st_sq_idx;
+    exc_rob++;
+    exc_next();
+    exc_dispatch_load(b_idx, rob);
+    if (b_idx != a_idx) fail($sformatf("excepted load case: B has entry %0d, A had %0d", b_idx, a_idx));
+
+    // With own set, B first records A's address itself and replays.
+    if (own) exc_perform(b_idx, 1'b1, EXC_PA, LW_RSP_REPLAY);
+    exc_perform(b_idx, 1'b0, EXC_PA, LW_RSP_EXC);
+    if (younger) begin
+      exc_dispatch_load(d_idx, d_rob);
+      exc_perform(d_idx, 1'b1, EXC_PA, LW_RSP_DATA);
+    end
+    exc_wait(delay);
+
+    if (by_ntf) begin
+      ntf_valid[LW_NTF_PROBE]                              = 1'b1;
+      ntf_line[LW_NTF_PROBE*LINE_W+:LINE_W]                = EXC_PA[43:6];
+      ntf_thread_mask[2*LW_NTF_PROBE+:2]                   = 2'b01;
+      exc_next();
+    end else begin
+      st_iss_valid  = 1'b1;
+      st_iss_thread = 1'b0;
+      st_iss_sq_idx = sq_idx[SQ_IDX_W-1:0];
+      st_iss_base   = {58'd0, EXC_PA[5:0]};
+      st_iss_offset = 12'd0;
+      st_iss_data   = 64'h0123_4567_89ab_cdef;
+      exc_next();
+      st_tlb_hit_s2 = 1'b1;
+      st_tlb_pa_s2  = EXC_PA;
+      exc_next();
+    end
+    exc_wait(8);
+
+    if (younger) begin
+      if (exc_reports != 1 || exc_report_rob !== d_rob)
+        fail($sformatf(
+             "excepted load case: %0d reports, last rob %0d, expected one for load D rob %0d",
+             exc_reports, exc_report_rob, d_rob
+             ));
+    end else if (exc_reports != 0)
+      fail($sformatf("excepted load case: %0d reports for a load that took an exception", exc_reports));
+    n_exc_case++;
+  endtask
+
+  task automatic run_exc_cases();
+    for (int d = 0; d < 4; d++) exc_case(d, 1'b0, 1'b0, 1'b0);
+    exc_case(0, 1'b1, 1'b0, 1'b0);
+    exc_case(1, 1'b0, 1'b1, 1'b0);
+    exc_case(0, 1'b0, 1'b0, 1'b1);
+    exc_case(0, 1'b1, 1'b0, 1'b1);
+    exc_case(2, 1'b0, 1'b1, 1'b1);
+  endtask
+
   // RESET CHECK
   task automatic check_in_reset();
     if (disp_ld_ready !== 2'b00 || disp_st_ready !== 1'b0 || st_iss_ready !== 1'b0 || cmt_ld_ready !== 2'b00 ||
@@ -1864,6 +2036,8 @@ module lsq_bench #(
     n_st_exc = 0;
     n_st_replay = 0;
     n_ld_commit = 0;
+    n_ld_fault = 0;
+    n_exc_case = 0;
     drive_idle();
     cyc = 0;
     run_reset(4);
@@ -1909,6 +2083,8 @@ module lsq_bench #(
       end
     end
 
+    run_exc_cases();
+
     // SCENARIO COVERAGE
     $display(
         "tb_lsq %s: isolation %0d rule %0d fwd full %0d partial %0d none %0d youngest %0d order %0d wrap %0d",
@@ -1924,6 +2100,8 @@ module lsq_bench #(
         n_ld_commit);
     $display("tb_lsq %s: commit store older than a load %0d, store held %0d, load held %0d", NAME,
              n_cmt_st_older, n_cmt_st_held, n_cmt_ld_held);
+    $display("tb_lsq %s: loads with an exception %0d, excepted load cases %0d", NAME, n_ld_fault,
+             n_exc_case);
     if (n_isolation == 0) fail("no cycle with thread 1 stalled and thread 0 dispatching");
     if (n_rule_refusal == 0) fail("no slot refused by the older-slot rule");
     if (n_fwd_full == 0 || n_fwd_partial == 0 || n_fwd_none == 0 || n_fwd_youngest == 0)
@@ -1942,6 +2120,7 @@ module lsq_bench #(
     if (n_misuse == 0) fail("no interface misuse");
     if (n_reset_first < 3) fail("reset case missed");
     if (n_st_exc == 0 || n_st_replay == 0) fail("store exception or replay missed");
+    if (n_ld_fault == 0) fail("no load answered with an exception");
     done = 1'b1;
   end
 
