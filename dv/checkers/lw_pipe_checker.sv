@@ -19,6 +19,7 @@ module lw_pipe_checker #(
     input logic [SET_W-1:0] pfm_use_set,
     input logic [      2:0] pfm_use_way,
     input logic       miss_valid_s3,
+    input logic       addr_valid_s2,
     input logic       mshr_valid_s4,
     input logic       err_core_if,
     input logic                iss_thread,
@@ -99,6 +100,22 @@ module lw_pipe_checker #(
   a_mshr_answers :
   assert property (@(posedge clk) disable iff (!rst_n) miss_valid_s3 |=> mshr_valid_s4);
 
+  // ADDRESS BROADCAST
+  // The LQ holds the S2 address of a load answered data or miss, and none for a load
+  // answered with an exception.
+  a_value_has_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && since_reset >= 3'd4 && (rsp_kind == LW_RSP_DATA || rsp_kind == LW_RSP_MISS) |-> $past(
+      addr_valid_s2, 3
+  ))
+  else $error("load answered data or miss without its address broadcast in S2");
+
+  a_exception_no_address :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && since_reset >= 3'd4 && rsp_kind == LW_RSP_EXC |-> !$past(
+      addr_valid_s2, 3
+  ))
+  else $error("load answered with an exception after its address broadcast in S2");
+
   // FORMAL TWINS
   // The pipe_latency proof: a response exactly four cycles after each issue with a valid
   // LQ entry, with its thread, LQ index and ROB id, unless a flush names the load on the way.
@@ -161,6 +178,7 @@ bind lw_load_pipe lw_pipe_checker #(
     .pfm_use_set   (pfm_use_set),
     .pfm_use_way   (pfm_use_way),
     .miss_valid_s3 (miss_valid_s3),
+    .addr_valid_s2 (addr_valid_s2),
     .mshr_valid_s4 (mshr_valid_s4),
     .err_core_if   (err_core_if),
     .iss_thread    (iss_thread),
