@@ -1818,7 +1818,8 @@ module lsq_bench #(
   // an entry, and loads to another line are committed until load B, younger than a store
   // S to A's bytes, gets the same entry. B is answered with an exception and never records
   // an address, so neither the store nor a notification of A's line may report it. Load C,
-  // older than S and never issued, keeps B's hazard case open.
+  // older than S, is never issued, so a notification is a hazard for every younger load
+  // that holds the line.
   localparam logic [43:0] EXC_PA = 44'h720010;
   localparam logic [43:0] EXC_OTHER_PA = 44'h7400c0;
 
@@ -1849,13 +1850,14 @@ module lsq_bench #(
     disp_ld_size[1:0] = LW_SIZE_D;
     #1;
     if (disp_ld_ready[0] !== 1'b1) fail("excepted load case: load dispatch refused");
-    idx = disp_ld_lq_idx[LQ_IDX_W-1:0];
+    idx = int'(disp_ld_lq_idx[LQ_IDX_W-1:0]);
     rob = exc_rob;
     exc_rob++;
     exc_next();
   endtask
 
-  // S2 broadcast when record is set, then the response three cycles later
+  // S2 broadcast when record is set, and the response three cycles later, left open so
+  // the caller can add to that cycle
   task automatic exc_perform(int idx, bit record, logic [43:0] pa, logic [1:0] kind);
     if (record) begin
       pipe_addr_valid_s2[0]             = 1'b1;
@@ -1869,7 +1871,6 @@ module lsq_bench #(
     ld_rsp_thread[0]            = 1'b0;
     ld_rsp_lq_idx[LQ_IDX_W-1:0] = idx[LQ_IDX_W-1:0];
     ld_rsp_kind[1:0]            = kind;
-    exc_next();
   endtask
 
   task automatic exc_commit_load(int idx);
@@ -1881,9 +1882,9 @@ module lsq_bench #(
     exc_next();
   endtask
 
-  // Events after B's exception, in its cycles: S issued delay cycles later, or a probe
-  // notification of A's line. With younger set, load D after B reads A's bytes first, and
-  // it must be the one load reported.
+  // S is issued delay cycles after B's exception, or a probe notification names A's line
+  // instead. With younger set, a load D after B reads A's bytes before that, and D must be
+  // the one load reported.
   task automatic exc_case(int delay, bit own, bit younger, bit by_ntf);
     int         a_idx;
     int         b_idx;
@@ -1898,16 +1899,19 @@ module lsq_bench #(
     @(negedge clk);
     rst_n = 1'b1;
     drive_idle();
-    exc_rob     = 8'd0;
-    exc_reports = 0;
+    exc_rob        = 8'd0;
+    exc_reports    = 0;
+    exc_report_rob = 8'd0;
 
     // A, then loads to another line until the entry comes round again
     exc_dispatch_load(a_idx, rob);
     exc_perform(a_idx, 1'b1, own ? EXC_OTHER_PA : EXC_PA, LW_RSP_DATA);
+    exc_next();
     exc_commit_load(a_idx);
     for (int k = 1; k < LQ_ENTRIES - 1; k++) begin
       exc_dispatch_load(idx, rob);
       exc_perform(idx, 1'b1, EXC_OTHER_PA + 44'(8 * k), LW_RSP_DATA);
+      exc_next();
       exc_commit_load(idx);
     end
 
@@ -1921,25 +1925,29 @@ module lsq_bench #(
     disp_st_pos    = LW_SPOS_FIRST;
     #1;
     if (disp_st_ready !== 1'b1) fail("excepted load case: store dispatch refused");
-    sq_idx = disp_st_sq_idx;
+    sq_idx = int'(disp_st_sq_idx);
     exc_rob++;
     exc_next();
     exc_dispatch_load(b_idx, rob);
     if (b_idx != a_idx) fail($sformatf("excepted load case: B has entry %0d, A had %0d", b_idx, a_idx));
 
     // With own set, B first records A's address itself and replays.
-    if (own) exc_perform(b_idx, 1'b1, EXC_PA, LW_RSP_REPLAY);
+    if (own) begin
+      exc_perform(b_idx, 1'b1, EXC_PA, LW_RSP_REPLAY);
+      exc_next();
+    end
     exc_perform(b_idx, 1'b0, EXC_PA, LW_RSP_EXC);
     if (younger) begin
+      exc_next();
       exc_dispatch_load(d_idx, d_rob);
       exc_perform(d_idx, 1'b1, EXC_PA, LW_RSP_DATA);
     end
     exc_wait(delay);
 
     if (by_ntf) begin
-      ntf_valid[LW_NTF_PROBE]                              = 1'b1;
-      ntf_line[LW_NTF_PROBE*LINE_W+:LINE_W]                = EXC_PA[43:6];
-      ntf_thread_mask[2*LW_NTF_PROBE+:2]                   = 2'b01;
+      ntf_valid[LW_NTF_PROBE]               = 1'b1;
+      ntf_line[LW_NTF_PROBE*LINE_W+:LINE_W] = EXC_PA[43:6];
+      ntf_thread_mask[2*LW_NTF_PROBE+:2]    = 2'b01;
       exc_next();
     end else begin
       st_iss_valid  = 1'b1;
