@@ -111,8 +111,10 @@ later than a search in S2 would report it, and no later than the cycle after the
 response unless an older flagged load of the thread is still unreported.
 
 The LSQ watches the load responses and the late port to track each load. A response
-of kind data or exception, or a late answer, makes the load performed. Replay returns
-it to not issued. Miss leaves it waiting for its late answer.
+of kind data, or a late answer, makes the load performed. An exception also makes it
+performed, but the entry then holds no address, because a line-crossing or faulting load
+never records one, so neither the store search nor a notification matches it. Replay
+returns it to not issued. Miss leaves it waiting for its late answer.
 
 Ordering notifications
 ----------------------
@@ -121,8 +123,8 @@ Ordering notifications
 ``ntf_line`` was taken away from (probe, eviction) or written by another hart (the
 other thread's drain or atomic). Source 0 is eviction, 1 is probe, 2 is drain, 3 is
 atomic. The atomics unit reads the same wires to clear reservations. The LQ of every
-thread whose bit is set flags each load to that line that is issued or performed and
-has an older load that is not performed. The LQ applies a notification in the cycle it
+thread whose bit is set flags each load to that line whose address is recorded, that is
+issued or performed with a value, and that has an older load that is not performed. The LQ applies a notification in the cycle it
 arrives and again in the next cycle, and in both cycles it also matches the loads in
 S2 of either pipe (``pipe_addr_*_s2``), so that a load that read the tags just before
 the change is caught. A flagged load is reported once on the order violation port and
