@@ -99,7 +99,9 @@ module lw_amo_resv #(
     end
   end
 
-  assign resv_valid = resv_valid_q;
+  // Mask with the clears of this cycle. A drain notification arrives the cycle after the
+  // write, when its pin has gone, so an SC that decides in that cycle must already see it.
+  assign resv_valid = resv_valid_q & ~clear_now;
   assign resv_line  = {resv_line_q[1], resv_line_q[0]};
   assign hold_valid = hold_valid_q & resv_valid_q;
 

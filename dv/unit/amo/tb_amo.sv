@@ -164,13 +164,15 @@ module tb_amo;
   bit              m_hold[2];
   int              m_left[2];
 
+  function automatic bit model_clear(int t);
+    for (int n = 0; n < 4; n++)
+      if (ntf_valid[n] && ntf_thread_mask[2*n+t] && ntf_line[n*LINE_W+:LINE_W] == m_line[t]) return 1;
+    return 0;
+  endfunction
+
   function automatic void model_step();
     bit clear[2];
-    for (int t = 0; t < 2; t++) begin
-      clear[t] = 0;
-      for (int n = 0; n < 4; n++)
-        if (ntf_valid[n] && ntf_thread_mask[2*n+t] && ntf_line[n*LINE_W+:LINE_W] == m_line[t]) clear[t] = 1;
-    end
+    for (int t = 0; t < 2; t++) clear[t] = model_clear(t);
     for (int t = 0; t < 2; t++) begin
       if (m_hold[t]) begin
         m_left[t]--;
@@ -206,15 +208,20 @@ module tb_amo;
     prb_busy_valid  <= 1'b0;
   endtask
 
+  // The reservation is checked before the edge, with this cycle's inputs settled, because a
+  // check that reads it in the cycle of a clear must already see the clear.
   task automatic step_check();
-    @(posedge clk);
-    model_step();
     #1;
     for (int t = 0; t < 2; t++) begin
-      if (resv_valid[t] !== m_resv[t]) fail($sformatf("thread %0d reservation %0b, expected %0b", t, resv_valid[t], m_resv[t]));
+      bit exp_resv;
+      exp_resv = m_resv[t] && !model_clear(t);
+      if (resv_valid[t] !== exp_resv) fail($sformatf("thread %0d reservation %0b, expected %0b", t, resv_valid[t], exp_resv));
       if (m_resv[t] && resv_line[t*LINE_W+:LINE_W] !== m_line[t]) fail($sformatf("thread %0d reservation line", t));
       if (hold_valid[t] !== (m_hold[t] && m_resv[t])) fail($sformatf("thread %0d hold %0b, expected %0b", t, hold_valid[t], m_hold[t]));
     end
+    @(posedge clk);
+    model_step();
+    #1;
   endtask
 
   // Directed cases first: each clear source, the hold length, and no hold under a probe.
@@ -230,6 +237,20 @@ module tb_amo;
     idle_inputs();
     step_check();
     if (resv_valid[0]) fail("drain of the other thread did not clear the reservation");
+
+    // a clear of any source already shows in its own cycle
+    for (int n = 0; n < 4; n++) begin
+      lr_valid <= 1'b1; lr_thread <= 1'b1; lr_line <= lines[3];
+      step_check();
+      idle_inputs();
+      step_check();
+      ntf_valid <= 4'b0001 << n; ntf_line <= {4{lines[3]}}; ntf_thread_mask <= 8'b10 << (2 * n);
+      #2;
+      if (resv_valid[1]) fail($sformatf("reservation still valid in the cycle of a source %0d clear", n));
+      step_check();
+      idle_inputs();
+      step_check();
+    end
 
     // own-thread mask leaves it alone
     lr_valid <= 1'b1; lr_thread <= 1'b1; lr_line <= lines[1];
