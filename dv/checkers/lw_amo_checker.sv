@@ -98,6 +98,46 @@ module lw_amo_checker #(
   a_sm_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) sm_done_valid |-> sm_open_q);
 
+  // SC OVER A CURRENT RESERVATION
+  // Each thread's reservation is followed from the notification wires, and an SC may lock its
+  // line only while no write or invalidation has reached it since the LR, this cycle included.
+  logic [       1:0] shadow_valid_q;
+  logic [LINE_W-1:0] shadow_line_q [2];
+  logic [       1:0] shadow_clear;
+
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      shadow_clear[t] = 1'b0;
+      for (int n = 0; n < 4; n++)
+        if (u_amo.ntf_valid[n] && u_amo.ntf_thread_mask[2*n+t] &&
+            u_amo.ntf_line[n*LINE_W+:LINE_W] == shadow_line_q[t])
+          shadow_clear[t] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid_q <= 2'b00;
+    end else begin
+      for (int t = 0; t < 2; t++) begin
+        if (shadow_clear[t]) shadow_valid_q[t] <= 1'b0;
+        if (u_amo.lr_set && u_amo.am_thread_q == t[0]) begin
+          shadow_valid_q[t] <= 1'b1;
+          shadow_line_q[t]  <= u_amo.cur_line;
+        end
+        if (u_amo.sc_end && u_amo.am_thread_q == t[0]) shadow_valid_q[t] <= 1'b0;
+      end
+    end
+  end
+
+  a_sc_lock_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (u_amo.rsp_lock && u_amo.cur_sc) |->
+                   (shadow_valid_q[u_amo.am_thread_q] && !shadow_clear[u_amo.am_thread_q] &&
+                    shadow_line_q[u_amo.am_thread_q] == u_amo.cur_line))
+  else $error("thread %0d SC locked line %h without a current reservation", u_amo.am_thread_q,
+              u_amo.cur_line);
+
   // COVER POINTS
   // These points look across units, so they read the top's instances by name.
   logic [1:0] cov_hold_timeout;
