@@ -362,6 +362,15 @@ lr_sc_success                LR.W, LR.D and SC on missing, S, E and M lines of b
                              presented early and must wait for the late answer
 sc_fail_store                the SC answers 1 after the other thread's store, byte store or AMO
                              to its line, and 0 after a store to another line
+sc_fail_drained_store        thread 1 runs LR.D and SC.D on a word while thread 0 stores to the
+                             same word and FENCEs. The store is issued from 20 cycles before to
+                             20 after the SC on a line held in M, and from 20 before to 20 after
+                             the release of the LR's held GetM on a missing line. When the LR
+                             read the value from before the store and the SC succeeded, both
+                             threads must read the store's value at the end. Fails unless each
+                             sweep has both SC results and a store written between the LR's
+                             read and the SC's answer, and unless a store of the missing sweep
+                             waited for the LR's fill
 sc_fail_probe                the SC answers 1 after a toN or toS probe answered between LR and
                              SC, a probe behind the LR's hold waits at most 64 cycles plus the
                              allowance, 128 when it races the SC

@@ -995,6 +995,7 @@ module tb_top;
   `include "tb_tests_link.svh"
   `include "tb_tests_grant.svh"
   `include "tb_tests_pf.svh"
+  `include "tb_tests_repairs.svh"
 
   // TEST SELECTION
   initial begin
@@ -1032,6 +1033,7 @@ module tb_top;
     if (!found) run_mutant_test(test_name, found);
     if (!found) run_link_test(test_name, found);
     if (!found) run_grant_test(test_name, found);
+    if (!found) run_repairs_test(test_name, found);
     if (!found) run_test(test_name);
     if (pf_given) pf_report(test_name);
     $display("PASS %s", test_name);
