@@ -616,14 +616,19 @@ Late     Raise ``late_hold``. The answer leaves on the late port in the next cyc
 The lock is high from the decision cycle to Unlock, six cycles for an AMO or SC and four
 for an LR, because the atomic client always gets its bank. ``lw_amo_checker`` asserts
 the 64-cycle bound of the specification, the probe wait bound, the exclusion of lock
-and drain pin, and the store-miss and late-port handshakes. An S way is kept from
+and drain pin, the store-miss and late-port handshakes, and that an SC locks its line
+only while no notification has cleared its reservation since its LR. An S way is kept from
 victim choice from its lookup until the Upgrade is offered, like the drain's pin.
 
 ``lw_amo_resv`` keeps each thread's reservation and hold. A notification of any source
 whose thread mask names the thread and whose line matches clears both. The hold is
 granted at the LR unless ``prb_busy_*`` names the line, and lasts 64 cycles or until
 the thread's SC answers. While a probe waits for a held line, only the holder's SC may
-lock it.
+lock it. The reservation that the engine reads is masked by the clears of
+its own cycle. The drain notifies in the cycle after its last write grant, when its pin
+no longer keeps an SC off the way, so an SC deciding in that cycle must already see the
+clear. The hold seen by the probe engine is not masked and can outlast its clear by one
+cycle.
 
 The LSQ marks an atomic's SQ entry answered when its late answer passes. From then on
 the entry no longer holds younger loads with order replays, and its commit may be
