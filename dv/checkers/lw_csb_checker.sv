@@ -103,7 +103,8 @@ module lw_csb_checker #(
     input logic [                      4:0] stage_thread,  // D2, D3, D4, D5, miss
     input logic [            CSB_IDX_W-1:0] d2_idx,
     input logic                             mnt_rsp_hit,
-    input logic [                      1:0] mnt_rsp_state
+    input logic [                      1:0] mnt_rsp_state,
+    input logic [      2*(CSB_IDX_W+1)-1:0] occ
 );
 
   function automatic logic [LINE_W-1:0] line_of(int i);
@@ -125,6 +126,9 @@ module lw_csb_checker #(
   logic       take_behind_closed;
   logic [5:0] count_t0;
   logic [5:0] count_t1;
+  logic [5:0] lines_t0;
+  logic [5:0] lines_t1;
+  logic       first_of_line;
 
   always_comb begin
     two_open           = 1'b0;
@@ -134,10 +138,20 @@ module lw_csb_checker #(
     take_behind_closed = 1'b0;
     count_t0           = '0;
     count_t1           = '0;
+    lines_t0           = '0;
+    lines_t1           = '0;
     for (int i = 0; i < CSB_ENTRIES; i++) begin
       if (ent_valid_q[i]) begin
         if (ent_thread_q[i]) count_t1++;
         else count_t0++;
+      end
+      first_of_line = ent_valid_q[i];
+      for (int j = 0; j < i; j++) begin
+        if (ent_valid_q[j] && ent_thread_q[j] == ent_thread_q[i] && line_of(j) == line_of(i)) first_of_line = 1'b0;
+      end
+      if (first_of_line) begin
+        if (ent_thread_q[i]) lines_t1++;
+        else lines_t0++;
       end
       if (ent_valid_q[i] && ent_wait_q[i]) begin
         automatic int j = int'(ent_pred_q[i*CSB_IDX_W+:CSB_IDX_W]);
@@ -186,9 +200,56 @@ module lw_csb_checker #(
   a_pick_only_free_entries :
   assert property (@(posedge clk) disable iff (!rst_n) (take_vec & (ent_lock_q | ~ent_valid_q)) == '0);
 
+  // THREAD CAP AND SHARE
+  // The cap counts the distinct lines of a thread, and occ reports them. A thread passes
+  // CSB_THREAD_MAX entries only with second entries, and takes no entry at or beyond that
+  // count while the other thread, holding fewer than CSB_ENTRIES - CSB_THREAD_MAX entries,
+  // was refused one in the last 64 cycles.
+  localparam int SHARE = CSB_ENTRIES - CSB_THREAD_MAX;
+
+  int   share_age_q[2];
+  logic share_refused[2];
+  logic share_taken[2];
+
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      share_refused[t] = cmt_valid && !cmt_ready && cmt_thread == t[0] && int'(t ? count_t1 : count_t0) < SHARE;
+      share_taken[t]   = cmt_valid && cmt_ready && !cmt_hit_any && cmt_thread == t[0] &&
+                         int'(t ? count_t1 : count_t0) >= CSB_THREAD_MAX;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_age_q <= '{0, 0};
+    end else begin
+      for (int t = 0; t < 2; t++) begin
+        if (share_refused[t]) share_age_q[t] <= 64;
+        else if (share_age_q[t] > 0) share_age_q[t] <= share_age_q[t] - 1;
+      end
+    end
+  end
+
   a_thread_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (count_t0 <= CSB_THREAD_MAX) && (count_t1 <= CSB_THREAD_MAX));
+                   (lines_t0 <= CSB_THREAD_MAX) && (lines_t1 <= CSB_THREAD_MAX))
+  else $error("CSB thread holds %0d and %0d lines, above its cap", lines_t0, lines_t1);
+
+  a_thread_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(share_taken[0] && share_age_q[1] != 0) && !(share_taken[1] && share_age_q[0] != 0))
+  else $error("CSB thread took an entry beyond its cap while the other thread waited below its share");
+
+  // Entries beyond a thread's lines are second entries, one at most for each closed entry,
+  // and only D3, D4 and D5 hold closed entries.
+  a_second_entries_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (int'(count_t0) + int'(count_t1) - int'(lines_t0) - int'(lines_t1) <= 3) &&
+                   ($countones(ent_valid_q & ent_closed_q) <= 3));
+
+  a_occ_counts_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   occ == {(CSB_IDX_W + 1)'(lines_t1), (CSB_IDX_W + 1)'(lines_t0)});
 
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !cmt_ready);
@@ -786,7 +847,8 @@ bind lw_csb lw_csb_checker #(
                            u_drain.d3_valid_q, u_drain.d3_first_q, u_drain.d3_pend_q, u_drain.d3_wait_q,
                            u_drain.d4_valid_q, u_drain.d4_wait_q, u_drain.d5_valid_q, u_drain.d5_pend_q,
                            u_drain.ms_valid_q, u_drain.ntf_valid, u_drain.sm_done_valid, fwd_mask_s3,
-                           hold_valid_q, ent_held_q, plain_drop_q, result_lost_q})),
+                           hold_valid_q, ent_held_q, plain_drop_q, result_lost_q, refused_age_t0,
+                           refused_age_t1})),
     .ent_data_q     (ent_data_q),
     .cmt_pa         (cmt_pa),
     .cmt_data       (cmt_data),
@@ -811,5 +873,6 @@ bind lw_csb lw_csb_checker #(
                       u_drain.d2_thread_q}),
     .d2_idx         (u_drain.d2_idx_q),
     .mnt_rsp_hit    (mnt_rsp_hit),
-    .mnt_rsp_state  (mnt_rsp_state)
+    .mnt_rsp_state  (mnt_rsp_state),
+    .occ            (occ)
 );

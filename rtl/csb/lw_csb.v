@@ -112,6 +112,8 @@ module lw_csb #(
   localparam [HOLD_W-1:0] OPEN_HOLD = 3'd4;  // idle cycles before a thread's newest entry may drain
   localparam LIFE_W = 5;
   localparam [LIFE_W-1:0] OPEN_LIFE = 5'd16;  // cycles as the newest entry before it may drain
+  localparam SHARE = CSB_ENTRIES - CSB_THREAD_MAX;  // entries kept for the other thread
+  localparam [6:0] SHARE_WINDOW = 7'd64;
 
   integer                                 bit_i;
   integer                                 search_i;
@@ -165,10 +167,19 @@ module lw_csb #(
   reg                                     cmt_free_any;
   reg     [                    CNT_W-1:0] cnt_t0;
   reg     [                    CNT_W-1:0] cnt_t1;
+  reg     [                    CNT_W-1:0] lines_t0;
+  reg     [                    CNT_W-1:0] lines_t1;
+  wire    [                    CNT_W-1:0] cmt_cnt;
+  wire    [                    CNT_W-1:0] cmt_lines;
   wire                                    cmt_hit_any;
   wire                                    cmt_hit_closed;
   wire                                    cmt_after;
   wire                                    cmt_at_cap;
+  wire                                    cmt_over_share;
+  reg     [                          6:0] refused_age_t0;
+  reg     [                          6:0] refused_age_t1;
+  wire    [                          1:0] refused_now;
+  wire    [                          1:0] refused_recent;
   wire                                    cmt_fire;
   wire                                    cmt_merge;
   wire                                    cmt_alloc;
@@ -198,7 +209,8 @@ module lw_csb #(
 
   // ENTRY SEARCH AND COUNTS
   // A store merges into the open entry of its line. When the line has only a closed entry, the
-  // store opens a second one, which drains after the closed one.
+  // store opens a second one, which drains after the closed one. A second entry waits for its
+  // predecessor, so the entries that do not wait count the lines a thread holds.
   always @* begin
     cmt_hit        = {CSB_ENTRIES{1'b0}};
     cmt_open_idx   = {CSB_IDX_W{1'b0}};
@@ -207,6 +219,8 @@ module lw_csb #(
     cmt_free_any   = 1'b0;
     cnt_t0         = {CNT_W{1'b0}};
     cnt_t1         = {CNT_W{1'b0}};
+    lines_t0       = {CNT_W{1'b0}};
+    lines_t1       = {CNT_W{1'b0}};
     for (search_i = CSB_ENTRIES - 1; search_i >= 0; search_i = search_i - 1) begin
       cmt_hit[search_i] = ent_valid_q[search_i] && (ent_thread_q[search_i] == cmt_thread) &&
                    (ent_line_q[search_i*LINE_W+:LINE_W] == cmt_line);
@@ -226,21 +240,51 @@ module lw_csb #(
       if (ent_valid_q[search_i] && ent_thread_q[search_i]) begin
         cnt_t1 = cnt_t1 + 1'b1;
       end
+      if (ent_valid_q[search_i] && !ent_wait_q[search_i] && !ent_thread_q[search_i]) begin
+        lines_t0 = lines_t0 + 1'b1;
+      end
+      if (ent_valid_q[search_i] && !ent_wait_q[search_i] && ent_thread_q[search_i]) begin
+        lines_t1 = lines_t1 + 1'b1;
+      end
     end
   end
 
   assign cmt_hit_any    = |(cmt_hit & ~ent_closed_q);
   assign cmt_hit_closed = |(cmt_hit & ent_closed_q);
   assign cmt_after      = cmt_hit_closed && !free_vec[cmt_closed_idx];
-  assign cmt_at_cap   = {{(32 - CNT_W) {1'b0}}, (cmt_thread ? cnt_t1 : cnt_t0)} >= CSB_THREAD_MAX;
-  assign cmt_ready      = rst_n && (cmt_hit_any || (cmt_free_any && !cmt_at_cap));
+  assign cmt_cnt        = cmt_thread ? cnt_t1 : cnt_t0;
+  assign cmt_lines      = cmt_thread ? lines_t1 : lines_t0;
+  assign cmt_at_cap     = !(|cmt_hit) && ({{(32 - CNT_W) {1'b0}}, cmt_lines} >= CSB_THREAD_MAX);
+  assign cmt_over_share = ({{(32 - CNT_W) {1'b0}}, cmt_cnt} >= CSB_THREAD_MAX) && refused_recent[~cmt_thread];
+  assign cmt_ready      = rst_n && (cmt_hit_any || (cmt_free_any && !cmt_at_cap && !cmt_over_share));
   assign cmt_fire       = cmt_valid && cmt_ready;
   assign cmt_merge      = cmt_fire && cmt_hit_any;
   assign cmt_alloc      = cmt_fire && !cmt_hit_any;
   assign cmt_idx        = cmt_hit_any ? cmt_open_idx : cmt_free_idx;
 
   assign thread_busy    = {|(ent_valid_q & ent_thread_q), |(ent_valid_q & ~ent_thread_q)};
-  assign occ            = {cnt_t1, cnt_t0};
+  assign occ            = {lines_t1, lines_t0};
+
+  // SHARE WINDOW
+  // A thread may pass CSB_THREAD_MAX entries with second entries, but not while the other
+  // thread, below its share, has been refused an entry in the last SHARE_WINDOW cycles. Its
+  // extra entries wait for closed entries, which free in drain time, so the other thread then
+  // finds an entry free.
+  assign refused_recent = {refused_age_t1 != 7'd0, refused_age_t0 != 7'd0};
+  assign refused_now[0] = cmt_valid && !cmt_ready && !cmt_thread && ({{(32 - CNT_W) {1'b0}}, cnt_t0} < SHARE);
+  assign refused_now[1] = cmt_valid && !cmt_ready && cmt_thread && ({{(32 - CNT_W) {1'b0}}, cnt_t1} < SHARE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_age_t0 <= 7'd0;
+      refused_age_t1 <= 7'd0;
+    end else begin
+      if (refused_now[0]) refused_age_t0 <= SHARE_WINDOW;
+      else if (refused_age_t0 != 7'd0) refused_age_t0 <= refused_age_t0 - 7'd1;
+      if (refused_now[1]) refused_age_t1 <= SHARE_WINDOW;
+      else if (refused_age_t1 != 7'd0) refused_age_t1 <= refused_age_t1 - 7'd1;
+    end
+  end
 
   // NEWEST ENTRY PER THREAD
   // A thread's newest entry is held back until it has seen no store for a few cycles, so a store

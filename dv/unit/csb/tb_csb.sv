@@ -2,6 +2,8 @@ module tb_csb;
 
   localparam int CSB_ENTRIES = 16;
   localparam int CSB_THREAD_MAX = 12;
+  localparam int CSB_SHARE = CSB_ENTRIES - CSB_THREAD_MAX;
+  localparam int SHARE_WINDOW = 64;
   localparam int CSB_IDX_W = 4;
   localparam int PA_W = 44;
   localparam int SET_W = 6;
@@ -277,6 +279,11 @@ module tb_csb;
     return t ? int'(occ[2*CSB_IDX_W+1:CSB_IDX_W+1]) : int'(occ[CSB_IDX_W:0]);
   endfunction
 
+  // Entries in use are not visible at the ports, so they are read from the design.
+  function automatic int entries_of(int t);
+    return $countones(dut.ent_valid_q & (t ? dut.ent_thread_q : ~dut.ent_thread_q));
+  endfunction
+
   function automatic logic [511:0] expand(logic [63:0] mask);
     logic [511:0] r;
     for (int b = 0; b < 64; b++) r[8*b+:8] = {8{mask[b]}};
@@ -406,6 +413,7 @@ module tb_csb;
   int              n_merge_at_close;
   int              n_cross_drops;
   int              cmt_cycle        [2];
+  int              share_refused    [2];  // last refusal below the share
   int              storm_wait;
   int              storm_word;
 
@@ -551,6 +559,7 @@ module tb_csb;
       mnt_rsp_valid <= 1'b0;
       sm_fill_valid <= 1'b0;
       exp_valid_s3  <= 1'b0;
+      share_refused = '{-SHARE_WINDOW - 1, -SHARE_WINDOW - 1};
       if (cmt_ready) fail("cmt_ready high in reset");
     end else begin
 
@@ -616,16 +625,23 @@ module tb_csb;
         n_fwd_same_cycle++;
 
       // commit acceptance rules
-      // A commit is refused only when it needs a new entry and none is free within the cap.
+      // A commit is refused only when it needs a new entry and none is free, when it needs a new
+      // line beyond the thread's cap, or when the thread holds CSB_THREAD_MAX entries or more and
+      // the other thread was refused an entry below its share in the last SHARE_WINDOW cycles.
       if (cmt_valid) begin
+        automatic bit free_entry;
+        automatic bit share_kept;
         t = int'(cmt_thread);
         i = line_index(cmt_pa[PA_W-1:6]);
-        if (!cmt_ready && occ_of(t) < CSB_THREAD_MAX && occ_of(0) + occ_of(1) < CSB_ENTRIES)
+        free_entry = entries_of(0) + entries_of(1) < CSB_ENTRIES;
+        share_kept = entries_of(t) >= CSB_THREAD_MAX && cycle - share_refused[1-t] <= SHARE_WINDOW;
+        if (!cmt_ready && free_entry && !share_kept && (occ_of(t) < CSB_THREAD_MAX || ref_q[t][i].size() != 0))
           fail("commit refused with a free entry");
         if (cmt_ready && ref_q[t][i].size() == 0 && occ_of(t) >= CSB_THREAD_MAX)
           fail("commit accepted past the thread cap");
-        if (cmt_ready && ref_q[t][i].size() == 0 && occ_of(0) + occ_of(1) >= CSB_ENTRIES)
+        if (cmt_ready && ref_q[t][i].size() == 0 && !free_entry)
           fail("commit accepted with every entry in use");
+        if (!cmt_ready && entries_of(t) < CSB_SHARE) share_refused[t] = cycle;
         if (!cmt_ready) n_commit_waits++;
       end
 
@@ -668,13 +684,15 @@ module tb_csb;
         n_commits++;
       end
 
-      // occupancy against the reference: one or two entries per line with stores
+      // occupancy against the reference: one line each, and one or two entries, per line with stores
       // A freed entry is notified in the next cycle, so this check follows the notification, and
       // it leaves out a line that this cycle's commit opened.
       for (int tt = 0; tt < 2; tt++) begin
         automatic int lines = ref_count(tt) - int'(new_line[tt]);
-        if (occ_of(tt) < lines || occ_of(tt) > 2 * lines || occ_of(tt) > CSB_THREAD_MAX)
+        if (occ_of(tt) != lines || occ_of(tt) > CSB_THREAD_MAX)
           fail($sformatf("thread %0d occupancy %0d for %0d lines with stores", tt, occ_of(tt), lines));
+        if (entries_of(tt) < lines || entries_of(tt) > 2 * lines)
+          fail($sformatf("thread %0d holds %0d entries for %0d lines with stores", tt, entries_of(tt), lines));
         if (thread_busy[tt] != (lines != 0)) fail("thread_busy differs from the reference");
       end
 
@@ -997,7 +1015,7 @@ module tb_csb;
     for (int k = 0; k < 3; k++) offer_and_wait(0, 4, 8 * k, 3, {$urandom, $urandom});
     offer_and_wait(1, 8, 0, 2, 64'hfeed_beef);
     repeat (2) @(posedge clk);
-    if (occ[CSB_IDX_W:0] != 2 || occ[2*CSB_IDX_W+1:CSB_IDX_W+1] != 1)
+    if (entries_of(0) != 2 || entries_of(1) != 1 || occ_of(0) != 2 || occ_of(1) != 1)
       fail("stores did not coalesce");
     repeat (200) @(posedge clk);
     if (n_fwd_bytes == 0) fail("no forwarded byte was seen");
@@ -1017,9 +1035,9 @@ module tb_csb;
       if (n_commit_waits != waits) fail("commit waited on a draining entry");
     end
     repeat (2) @(posedge clk);
-    if (occ_of(0) != 2) fail("second entry for the draining line not opened");
+    if (entries_of(0) != 2 || occ_of(0) != 1) fail("second entry for the draining line not opened");
     repeat (20) @(posedge clk);
-    if (occ_of(0) != 2) fail("second entry drained before the first");
+    if (entries_of(0) != 2) fail("second entry drained before the first");
     hold_banks = 0;
     wait_empty(500);
     if (arr_data[4][8*3+:8] !== 8'h77 || arr_data[4][8*5+:8] !== 8'ha5)
@@ -1069,6 +1087,59 @@ module tb_csb;
     if (!offer_valid[0]) fail("thread 0 passed its cap");
     hold_drain = 0;
     wait_empty(2000);
+
+    // SECOND ENTRIES AT THE CAP AND THE OTHER THREAD'S SHARE
+    // Lines 0 and 1 of thread 0 close and wait for their writes, so thread 0 opens second
+    // entries for them beside 9 more lines, 13 entries for 11 lines. Thread 1 takes the last
+    // three entries and is refused a fourth. When one write is let through, the freed entry
+    // stays for thread 1, because thread 0 still holds CSB_THREAD_MAX entries.
+    hold_banks = 1;
+    offer_and_wait(0, 0, 0, 3, {$urandom, $urandom});
+    offer_and_wait(0, 1, 0, 3, {$urandom, $urandom});
+    repeat (24) @(posedge clk);
+    if ($countones(dut.ent_closed_q) != 2) fail("lines 0 and 1 not both closed behind the held write");
+    hold_drain = 1;
+    for (int k = 2; k <= 10; k++) offer_and_wait(0, k, 0, 3, {$urandom, $urandom});
+    for (int k = 0; k < 2; k++) begin
+      automatic int n = 0;
+      set_offer(0, k, 8, 3, {$urandom, $urandom});
+      while (offer_valid[0]) begin
+        @(posedge clk);
+        if (++n > 50) fail($sformatf("thread 0 refused a second entry with %0d entries for %0d lines", entries_of(0), occ_of(0)));
+      end
+    end
+    repeat (2) @(posedge clk);
+    if (occ_of(0) != 11 || entries_of(0) != 13)
+      fail($sformatf("thread 0 holds %0d lines in %0d entries, expected 11 in 13", occ_of(0), entries_of(0)));
+    for (int k = 24; k <= 26; k++) offer_and_wait(1, k, 0, 3, {$urandom, $urandom});
+    set_offer(1, 27, 0, 3, {$urandom, $urandom});
+    repeat (8) @(posedge clk);
+    if (!offer_valid[1]) fail("thread 1 took an entry with none free");
+    offer_valid[1] = 0;
+    // The bank hold changes by nonblocking writes in this section, together with the design's
+    // registers, so a write stage waiting at the clock edge is not granted in that same edge.
+    repeat (4) @(posedge clk);
+    hold_banks <= 0;
+    @(posedge clk);
+    hold_banks <= 1;
+    repeat (2) @(posedge clk);
+    if (entries_of(0) != 12 || entries_of(1) != 3)
+      fail($sformatf("one write let through left %0d and %0d entries", entries_of(0), entries_of(1)));
+    set_offer(0, 11, 0, 3, {$urandom, $urandom});
+    repeat (20) @(posedge clk);
+    if (!offer_valid[0]) fail("thread 0 took the entry kept for thread 1");
+    begin
+      automatic int n = 0;
+      set_offer(1, 27, 0, 3, {$urandom, $urandom});
+      while (offer_valid[1]) begin
+        @(posedge clk);
+        if (++n > 10) fail("thread 1 below its share not given the free entry");
+      end
+    end
+    hold_banks <= 0;
+    hold_drain <= 0;
+    wait_empty(2000);
+    check_memory();
 
     // STORE MISSES BY GETM AND UPGRADE
     set_state(2, ST_S);
