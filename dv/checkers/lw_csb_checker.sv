@@ -204,7 +204,7 @@ module lw_csb_checker #(
   // The cap counts the distinct lines of a thread, and occ reports them. A thread passes
   // CSB_THREAD_MAX entries only with second entries, and takes no entry at or beyond that
   // count while the other thread, holding fewer than CSB_ENTRIES - CSB_THREAD_MAX entries,
-  // was refused one in the last 64 cycles.
+  // was refused one in the last 64 cycles and has taken none since.
   localparam int SHARE = CSB_ENTRIES - CSB_THREAD_MAX;
 
   int   share_age_q[2];
@@ -225,6 +225,7 @@ module lw_csb_checker #(
     end else begin
       for (int t = 0; t < 2; t++) begin
         if (share_refused[t]) share_age_q[t] <= 64;
+        else if (cmt_valid && cmt_ready && !cmt_hit_any && cmt_thread == t[0]) share_age_q[t] <= 0;
         else if (share_age_q[t] > 0) share_age_q[t] <= share_age_q[t] - 1;
       end
     end

@@ -267,9 +267,10 @@ module lw_csb #(
 
   // SHARE WINDOW
   // A thread may pass CSB_THREAD_MAX entries with second entries, but not while the other
-  // thread, below its share, has been refused an entry in the last SHARE_WINDOW cycles. Its
-  // extra entries wait for closed entries, which free in drain time, so the other thread then
-  // finds an entry free.
+  // thread waits for an entry below its share. Its extra entries wait for closed entries,
+  // which free in drain time, so the other thread then finds an entry free. The window closes
+  // when the waiting thread takes an entry, or SHARE_WINDOW cycles after its last refusal,
+  // because a store hand-off held on the capped thread would otherwise never end it.
   assign refused_recent = {refused_age_t1 != 7'd0, refused_age_t0 != 7'd0};
   assign refused_now[0] = cmt_valid && !cmt_ready && !cmt_thread && ({{(32 - CNT_W) {1'b0}}, cnt_t0} < SHARE);
   assign refused_now[1] = cmt_valid && !cmt_ready && cmt_thread && ({{(32 - CNT_W) {1'b0}}, cnt_t1} < SHARE);
@@ -280,8 +281,10 @@ module lw_csb #(
       refused_age_t1 <= 7'd0;
     end else begin
       if (refused_now[0]) refused_age_t0 <= SHARE_WINDOW;
+      else if (cmt_alloc && !cmt_thread) refused_age_t0 <= 7'd0;
       else if (refused_age_t0 != 7'd0) refused_age_t0 <= refused_age_t0 - 7'd1;
       if (refused_now[1]) refused_age_t1 <= SHARE_WINDOW;
+      else if (cmt_alloc && cmt_thread) refused_age_t1 <= 7'd0;
       else if (refused_age_t1 != 7'd0) refused_age_t1 <= refused_age_t1 - 7'd1;
     end
   end
