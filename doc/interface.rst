@@ -37,7 +37,7 @@ Parameter                 Default Meaning
 ========================= ======= ==================================================
 LQ_ENTRIES                32      load queue entries per thread
 SQ_ENTRIES                24      store queue entries per thread
-CSB_ENTRIES               16      committed store buffer lines, shared
+CSB_ENTRIES               16      committed store buffer entries, shared
 CSB_THREAD_MAX            12      CSB lines one thread may hold
 MSHRS                     16      miss status holding registers, shared
 TARGETS                   8       targets per MSHR
@@ -563,7 +563,12 @@ Each thread owns half of the LQ and SQ. The shared pools are governed as follows
   needs to reach its floor, and not at all while it holds ``MSHRS/2`` or more and the
   other thread was refused one in the last 64 cycles.
 * Targets: a thread fills at most ``TARGETS - 1`` target slots of one MSHR.
-* CSB: a thread holds at most CSB_THREAD_MAX lines.
+* CSB: a thread holds at most CSB_THREAD_MAX lines. A line counts once while the CSB
+  holds committed stores of the thread to it, also while an earlier entry of the line
+  is being written, and the CSB occupancy counter reads this count. A thread that holds
+  CSB_THREAD_MAX entries or more takes no further entry while the other thread, holding
+  fewer than CSB_ENTRIES - CSB_THREAD_MAX entries, waits for one, from that thread's
+  refusal until it takes an entry, and for at most 64 cycles.
 * Write-back buffer: each thread is guaranteed ``min(MSHR_FLOOR, 4)`` entries and holds
   at most WBB_THREAD_MAX.
 * Ways: a thread allocates only into the ways of its mask. Hits are allowed in every

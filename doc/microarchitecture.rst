@@ -427,9 +427,13 @@ and D4 reads the data from the entry registers two cycles later, so the store is
 written with the others. A store to a line whose only entry is closed opens a second
 entry, which records the closed one as its predecessor and is not ready until the
 predecessor frees. So a line and thread have at most one closed and one open entry,
-the open one is the younger, and the two write in commit order. A commit is refused
-only when a new entry is needed and there is no free entry or the thread is at its
-cap.
+the open one is the younger, and the two write in commit order. A thread's lines are
+counted as its entries that wait for no predecessor, and ``occ`` reports them. A commit
+is refused only when it needs a new entry and none is free, when it starts a new line
+while the thread holds CSB_THREAD_MAX lines, or when the thread holds CSB_THREAD_MAX
+entries or more while the other thread's share window is open. The window opens when
+the other thread, holding fewer than CSB_ENTRIES - CSB_THREAD_MAX entries, is refused
+an entry, and closes when it takes one or 64 cycles after its last refusal.
 
 Forwarding takes the bytes of both entries of the load's line and thread, with the open
 entry's bytes over the closed entry's bytes, and a commit of the same cycle over both.
