@@ -41,6 +41,9 @@ module lw_mshr_alloc #(
     output reg               pf_req_grant,
 
     // POLICY INPUTS
+    input wire                        flush_valid,
+    input wire                        flush_thread,
+    input wire [           ROB_W-1:0] flush_rob,
     input wire [                 3:0] mshr_floor,
     input wire [2*(MSHR_IDX_W+1)-1:0] held,
     input wire [2*(MSHR_IDX_W+1)-1:0] dem,
@@ -101,6 +104,9 @@ module lw_mshr_alloc #(
   localparam [CNT_W-1:0] ALL = ALL_I[CNT_W-1:0];
   localparam [TCNT_W-1:0] THREAD_SLOTS = THREAD_SLOTS_I[TCNT_W-1:0];
   localparam [6:0] FAIR_WINDOW = 7'd64;
+  localparam [4:0] CLAIM_HOLD = 5'd16;
+  localparam [31:0] CLAIM_SPAN_I = 16;
+  localparam [ROB_W-1:0] CLAIM_SPAN = CLAIM_SPAN_I[ROB_W-1:0];
 
   // POLICY
   // The floor counts demand MSHRs only, the cap and the fair-share limit count all of a thread's.
@@ -152,6 +158,14 @@ module lw_mshr_alloc #(
     end
   endfunction
 
+  function older;  // same-thread ROB ids
+    input [ROB_W-1:0] a;
+    input [ROB_W-1:0] b;
+    begin
+      older = (a[ROB_W-2:0] != b[ROB_W-2:0]) && ((a[ROB_W-2:0] < b[ROB_W-2:0]) == (a[ROB_W-1] == b[ROB_W-1]));
+    end
+  endfunction
+
   // FLOOR CLAMP
   reg [CNT_W-1:0] floor_eff;
   reg [CNT_W+3:0] floor_wide;
@@ -180,6 +194,21 @@ module lw_mshr_alloc #(
       else if (refused_age_t1 != 7'd0) refused_age_t1 <= refused_age_t1 - 7'd1;
     end
   end
+
+  // OLDEST REFUSED LOAD
+  // The oldest load refused by the policy claims the thread's next MSHR, so that a load the core
+  // reissues rarely is not passed by its younger loads until commit stalls. Loads well behind it
+  // and the thread's prefetches wait while the claim stands. Loads just behind it do not, because
+  // an MSHR kept idle until the claimant comes back costs more refill than the claim wins. The
+  // claim lapses when its load is not refused again within CLAIM_HOLD cycles.
+  reg  [ 2*ROB_W-1:0] claim_rob;
+  reg  [         9:0] claim_age;
+  reg  [         1:0] claim_refused;  // per pipe
+  reg  [ 2*ROB_W-1:0] claim_rob_nx;
+  reg  [         9:0] claim_age_nx;
+  wire [         1:0] claim_valid = {claim_age[5+:5] != 5'd0, claim_age[0+:5] != 5'd0};
+  reg                 held_s3_p1;
+  reg                 yield_p0;
 
   // REQUEST DECISION
   reg     [     CNT_W-1:0] held_now   [0:1];
@@ -212,6 +241,8 @@ module lw_mshr_alloc #(
   reg     [   LW_MK_W-1:0] kind       [0:1];
   reg     [    LINE_W-1:0] new_line0;
   reg                      same_owner;
+  reg     [     ROB_W-1:0] rob;
+  reg                      claim_block;
   integer                  p;
   integer                  i;
 
@@ -235,6 +266,7 @@ module lw_mshr_alloc #(
     al_thread = 2'b00;
     al_pa = {2 * PA_W{1'b0}};
     pol_refused = 2'b00;
+    claim_refused = 2'b00;
     hit_data = 2'b00;
     use_valid = 2'b00;
     use_fb = 2'b00;
@@ -242,11 +274,27 @@ module lw_mshr_alloc #(
     use_fidx = {2 * FB_IDX_W{1'b0}};
     new_line0 = {LINE_W{1'b0}};
 
+    // pipe 1 first when it is older and only one MSHR is left to the thread
+    held_s3_p1 = 1'b0;
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (mshr_open[i] && mshr_line[i*LINE_W+:LINE_W] == req_pa_s3[PA_W+6+:LINE_W]) held_s3_p1 = 1'b1;
+    end
+    for (i = 0; i < FILL_BUFFERS; i = i + 1) begin
+      if (fb_valid[i] && fb_line[i*LINE_W+:LINE_W] == req_pa_s3[PA_W+6+:LINE_W]) held_s3_p1 = 1'b1;
+    end
+    thr = req_thread_s3[0];
+    yield_p0 = req_valid_s3 == 2'b11 && req_alloc_s3 == 2'b11 && req_thread_s3[1] == thr &&
+               !held_s3_p1 && req_pa_s3[6+:LINE_W] != req_pa_s3[PA_W+6+:LINE_W] &&
+               older(req_rob_s3[ROB_W+:ROB_W], req_rob_s3[0+:ROB_W]) && dem_now[thr] >= floor_eff &&
+               (held_now[thr] + {{(CNT_W - 1) {1'b0}}, 1'b1} >= cap_eff ||
+                free_cnt <= reserve(dem_now[!thr], floor_eff) + {{(CNT_W - 1) {1'b0}}, 1'b1});
+
     for (p = 0; p < 2; p = p + 1) begin
       line = req_pa_s3[p*PA_W+6+:LINE_W];
       off = req_pa_s3[p*PA_W+:6];
       end_off = {1'b0, off} + ({6'd0, 1'b1} << req_size_s3[p*2+:2]) - 7'd1;
       thr = req_thread_s3[p];
+      rob = req_rob_s3[p*ROB_W+:ROB_W];
       kind[p] = LW_MK_NODATA;
       hit_word[p] = 64'd0;
 
@@ -302,6 +350,17 @@ module lw_mshr_alloc #(
         end
       end
 
+      // A claim keeps the thread's last MSHR from loads more than CLAIM_SPAN ids younger. It
+      // ends at once when pipe 0 carried its load in this cycle.
+      claim_block = claim_valid[thr] && older(claim_rob[thr*ROB_W+:ROB_W], rob) &&
+                    rob - claim_rob[thr*ROB_W+:ROB_W] > CLAIM_SPAN && dem_now[thr] >= floor_eff &&
+                    (held_now[thr] + {{(CNT_W - 1) {1'b0}}, 1'b1} >= cap_eff ||
+                     free_cnt <= reserve(dem_now[!thr], floor_eff) + {{(CNT_W - 1) {1'b0}}, 1'b1});
+      if (p == 1 && req_valid_s3[0] && req_thread_s3[0] == thr && !claim_refused[0] &&
+          req_rob_s3[0+:ROB_W] == claim_rob[thr*ROB_W+:ROB_W])
+        claim_block = 1'b0;
+      if (p == 0 && yield_p0) claim_block = 1'b1;
+
       use_fb[p] = f_hit;
       use_midx[p*MSHR_IDX_W+:MSHR_IDX_W] = m_sel;
       use_fidx[p*FB_IDX_W+:FB_IDX_W] = f_sel;
@@ -327,7 +386,7 @@ module lw_mshr_alloc #(
           end
         end else if (!req_alloc_s3[p]) begin
           kind[p] = LW_MK_NODATA;
-        end else if (can_take(
+        end else if (!claim_block && can_take(
                 dem_now[thr],
                 held_now[thr],
                 dem_now[!thr],
@@ -355,6 +414,7 @@ module lw_mshr_alloc #(
         end else begin
           kind[p] = LW_MK_REFUSED;
           pol_refused[thr] = held_now[thr] < cap_eff;
+          claim_refused[p] = 1'b1;
         end
       end
       tw_data[p*TGT_W+:TGT_W] = {
@@ -412,11 +472,47 @@ module lw_mshr_alloc #(
 
     pf_reserve = reserve(dem_now[0], floor_eff) + reserve(dem_now[1], floor_eff);
     if (pf_req_valid && !sm_req_valid && !m_hit && !pick[MSHR_IDX_W] && free_cnt > pf_reserve &&
-        held_now[pf_req_thread] < cap_eff && !refused_recent[!pf_req_thread]) begin
+        held_now[pf_req_thread] < cap_eff && !refused_recent[!pf_req_thread] &&
+        !claim_valid[pf_req_thread]) begin
       pf_req_grant = 1'b1;
       pf_al_valid = 1'b1;
     end
   end
+
+  // CLAIM UPDATE
+  // The oldest of the refused loads and the standing claim keeps it. The claimant drops it when
+  // it comes back with any other answer, and a flush drops a claim it squashes.
+  integer t;
+  integer q;
+  always @* begin
+    for (t = 0; t < 2; t = t + 1) begin
+      claim_rob_nx[t*ROB_W+:ROB_W] = claim_rob[t*ROB_W+:ROB_W];
+      claim_age_nx[t*5+:5] = claim_valid[t] ? claim_age[t*5+:5] - 5'd1 : 5'd0;
+      for (q = 0; q < 2; q = q + 1) begin
+        if (req_valid_s3[q] && req_thread_s3[q] == t[0] && !claim_refused[q] &&
+            req_rob_s3[q*ROB_W+:ROB_W] == claim_rob[t*ROB_W+:ROB_W])
+          claim_age_nx[t*5+:5] = 5'd0;
+      end
+      for (q = 0; q < 2; q = q + 1) begin
+        if (req_valid_s3[q] && req_thread_s3[q] == t[0] && claim_refused[q] &&
+            (claim_age_nx[t*5+:5] == 5'd0 ||
+             !older(claim_rob_nx[t*ROB_W+:ROB_W], req_rob_s3[q*ROB_W+:ROB_W]))) begin
+          claim_rob_nx[t*ROB_W+:ROB_W] = req_rob_s3[q*ROB_W+:ROB_W];
+          claim_age_nx[t*5+:5] = CLAIM_HOLD;
+        end
+      end
+      if (flush_valid && flush_thread == t[0] &&
+          !older(claim_rob_nx[t*ROB_W+:ROB_W], flush_rob))
+        claim_age_nx[t*5+:5] = 5'd0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) claim_age <= 10'd0;
+    else claim_age <= claim_age_nx;
+  end
+
+  always @(posedge clk) claim_rob <= claim_rob_nx;
 
   // S4 ANSWER
   always @(posedge clk or negedge rst_n) begin

@@ -326,6 +326,8 @@ module tb_mshr;
   int                 dem         [    2];
   int                 refused_age [    2];
   logic   [ROB_W-1:0] rob_next    [    2];
+  int                 claim_left  [    2];
+  logic   [ROB_W-1:0] claim_rob   [    2];
 
   // ARRAY, EVICTION AND WBB MODEL
   bit                 arr_valid   [   64]   [         8];
@@ -412,6 +414,7 @@ module tb_mshr;
     int     size;
     bit     sign;
     bit     alloc;
+    int     rob;     // -1 for the thread's next id
   } dreq_t;
   dreq_t dq     [2] [$];
   dreq_t sq_pend[$];
@@ -436,7 +439,8 @@ module tb_mshr;
   int cov_getm, cov_wbb_wait, cov_first_beat;
   int cov_cap_closed, cov_pf_useful, cov_pf_marked, cov_pf_unmarked, cov_pf_sent, cov_pf_gack;
   int cov_pf_install_use, cov_pf_grant, cov_pf_held_pipe, cov_pf_held_fb, cov_pf_held_mshr;
-  int cov_pf_refused[32];
+  int cov_pf_refused[64];
+  int cov_claim_block, cov_claim_yield, cov_claim_move;
 
   // POLICY REFERENCE
   function automatic int floor_now();
@@ -470,8 +474,61 @@ module tb_mshr;
     return held[t] < MSHRS - floor_now();
   endfunction
 
+  // Claim of the oldest refused load. A demand miss beyond its floor is refused when it is more
+  // than 16 ids younger than its thread's claim and taking an MSHR would leave none to the
+  // thread. Pipe 0 also gives way to an older pipe 1 miss of its thread under the same limit.
+  function automatic bit rob_older(logic [ROB_W-1:0] a, logic [ROB_W-1:0] b);
+    return a != b && !rob_flushed(a, b);
+  endfunction
+
+  function automatic bit last_for(bit t);
+    int free;
+    free = MSHRS - held[0] - held[1];
+    return dem[t] >= floor_now() && (held[t] + 1 >= MSHRS - floor_now() || free <= reserve(!t) + 1);
+  endfunction
+
+  bit claim_refusal[2];  // refused by the policy or the claim, this cycle
+
+  function automatic bit claim_blocks(int p, bit t, logic [ROB_W-1:0] rob);
+    logic [ROB_W-1:0] span;
+    if (p == 1 && req_valid_s3[0] && req_thread_s3[0] == t && !claim_refusal[0] &&
+        req_rob_s3[0+:ROB_W] == claim_rob[t])
+      return 0;
+    span = rob - claim_rob[t];
+    return claim_left[t] > 0 && rob_older(claim_rob[t], rob) && span > 16 && last_for(t);
+  endfunction
+
+  function automatic bit pipe0_yields();
+    longint l0, l1;
+    bit t;
+    l0 = longint'(req_pa_s3[6+:LINE_W]);
+    l1 = longint'(req_pa_s3[PA_W+6+:LINE_W]);
+    t  = req_thread_s3[0];
+    return req_valid_s3 == 2'b11 && req_alloc_s3 == 2'b11 && req_thread_s3[1] == t &&
+           !holder.exists(l1) && l0 != l1 && rob_older(req_rob_s3[ROB_W+:ROB_W], req_rob_s3[0+:ROB_W]) &&
+           last_for(t);
+  endfunction
+
+  task automatic update_claims();
+    for (int t = 0; t < 2; t++) begin
+      if (claim_left[t] > 0) claim_left[t]--;
+      for (int p = 0; p < 2; p++)
+        if (req_valid_s3[p] && req_thread_s3[p] == t && !claim_refusal[p] &&
+            req_rob_s3[p*ROB_W+:ROB_W] == claim_rob[t])
+          claim_left[t] = 0;
+      for (int p = 0; p < 2; p++)
+        if (req_valid_s3[p] && req_thread_s3[p] == t && claim_refusal[p] &&
+            (claim_left[t] == 0 || !rob_older(claim_rob[t], req_rob_s3[p*ROB_W+:ROB_W]))) begin
+          if (claim_left[t] > 0 && claim_rob[t] != req_rob_s3[p*ROB_W+:ROB_W]) cov_claim_move++;
+          claim_rob[t]  = req_rob_s3[p*ROB_W+:ROB_W];
+          claim_left[t] = 16;
+        end
+      if (flush_valid && flush_thread == t && rob_flushed(claim_rob[t], flush_rob)) claim_left[t] = 0;
+    end
+  endtask
+
   // Prefetch rule, a bit per failed condition
-  localparam int PF_SM = 1, PF_HELD = 2, PF_RESERVE = 4, PF_CAP = 8, PF_WINDOW = 16;
+  localparam int PF_SM = 1, PF_HELD = 2, PF_RESERVE = 4, PF_CAP = 8, PF_WINDOW = 16, PF_CLAIM = 32;
   function automatic int pf_refusal(bit t, longint line);
     int why, free;
     why  = 0;
@@ -481,6 +538,7 @@ module tb_mshr;
     if (free - 1 < reserve(0) + reserve(1)) why |= PF_RESERVE;
     if (held[t] + 1 > MSHRS - floor_now()) why |= PF_CAP;
     if (refused_age[!t] > 0) why |= PF_WINDOW;
+    if (claim_left[t] > 0) why |= PF_CLAIM;
     return why;
   endfunction
 
@@ -540,6 +598,12 @@ module tb_mshr;
       end
     end else if (!req_alloc_s3[p]) begin
       kind = MK_NODATA;
+    end else if (policy_ok(t, fl_only, fair) && (p == 0 && pipe0_yields() || claim_blocks(p, t, req_rob_s3[p*ROB_W+:ROB_W]))) begin
+      kind = MK_REFUSED;
+      claim_refusal[p] = 1'b1;
+      if (opens_window(t)) refused_now[t] = 1'b1;
+      if (p == 0 && pipe0_yields()) cov_claim_yield++;
+      else cov_claim_block++;
     end else if (policy_ok(t, fl_only, fair)) begin
       kind = MK_TARGET;
       if (held[t] < floor_now() && held[!t] >= MSHRS - floor_now()) cov_floor_only++;
@@ -570,6 +634,7 @@ module tb_mshr;
       alloc_line_now[p] = line;
     end else begin
       kind = MK_REFUSED;
+      claim_refusal[p] = 1'b1;
       if (opens_window(t)) refused_now[t] = 1'b1;
       else cov_cap_closed++;
       if (fair) cov_fair++;
@@ -857,7 +922,7 @@ module tb_mshr;
   bit p0_thr;
 
   task automatic drive_request(int p, bit t, longint pa, int size, bit sign, bit alloc,
-                               output bit sent);
+                               output bit sent, input int rob = -1);
     int lq;
     sent = 1'b0;
     if (oldest_gap(t) > 90) return;
@@ -869,7 +934,8 @@ module tb_mshr;
     req_alloc_s3[p] <= alloc;
     req_thread_s3[p] <= t;
     req_lq_idx_s3[p*LQ_IDX_W+:LQ_IDX_W] <= lq[LQ_IDX_W-1:0];
-    req_rob_s3[p*ROB_W+:ROB_W] <= (p == 1 && p0_sent && p0_thr == t) ? rob_next[t] + 1 : rob_next[t];
+    if (rob >= 0) req_rob_s3[p*ROB_W+:ROB_W] <= rob[ROB_W-1:0];
+    else req_rob_s3[p*ROB_W+:ROB_W] <= (p == 1 && p0_sent && p0_thr == t) ? rob_next[t] + 1 : rob_next[t];
     if (p == 0) begin
       p0_sent = 1'b1;
       p0_thr  = t;
@@ -933,6 +999,7 @@ module tb_mshr;
 
       // requests of this cycle
       refused_now = '{0, 0};
+      claim_refusal = '{0, 0};
       exp_trn_valid = 2'b00;
       exp_trn_useful = 2'b00;
       pf_use_line_now = -1;
@@ -1065,6 +1132,8 @@ module tb_mshr;
         end
       end else if (pf_req_grant !== 1'b0) fail("prefetch grant with no request");
       if (!(acq_valid && acq_ready) && pf_sent !== 2'b00) fail("pf_sent with no acquire taken");
+
+      update_claims();
 
       // fair-share window
       for (int t = 0; t < 2; t++) begin
@@ -1236,7 +1305,7 @@ module tb_mshr;
       if (dq[p].size() > 0) begin
         if (missable(dq[p][0].pa >> 6, cycle + 1)) begin
           drive_request(p, dq[p][0].thr, dq[p][0].pa, dq[p][0].size, dq[p][0].sign, dq[p][0].alloc,
-                        sent);
+                        sent, dq[p][0].rob);
           if (sent) void'(dq[p].pop_front());
         end else void'(dq[p].pop_front());
       end else if (l2_inject[p]) begin
@@ -1426,8 +1495,8 @@ module tb_mshr;
     end
   endtask
 
-  task automatic push_load(int p, bit t, longint pa, int size, bit sign);
-    dq[p].push_back('{thr: t, pa: pa, size: size, sign: sign, alloc: 1'b1});
+  task automatic push_load(int p, bit t, longint pa, int size, bit sign, int rob = -1);
+    dq[p].push_back('{thr: t, pa: pa, size: size, sign: sign, alloc: 1'b1, rob: rob});
   endtask
 
   task automatic reset_knobs();
@@ -1706,6 +1775,7 @@ module tb_mshr;
     load_pct = 0;
     wait_cycles(2);
     if (refused_age[1] != 0) fail("a refusal at the cap opened the window");
+    while (claim_left[1] > 0) wait_cycles(1);
     push_pf(1'b0, 64'h8900_0000 >> 6);
     push_pf(1'b1, 64'h8a00_0000 >> 6);
     wait_pf_sent();
@@ -1758,6 +1828,48 @@ module tb_mshr;
     drain("quota");
     if (cov_cap == 0 || cov_fair == 0 || cov_floor_only == 0)
       fail("floor, cap or fair-share case not reached");
+
+    // The oldest refused load keeps the thread's next MSHR from a load far behind it, which
+    // reaches S3 every cycle, and takes it on its next visit. An older pipe 1 miss then goes
+    // before the pipe 0 miss of its cycle when one MSHR is left.
+    if (MSHRS == 16) begin
+      automatic longint claim_line = 64'h5100_0000 >> 6;
+      automatic int base_block, base_yield, base_rob;
+      reset_knobs();
+      l2_lat = 60;
+      while (refused_age[0] > 0 || refused_age[1] > 0) wait_cycles(1);
+      base_block = cov_claim_block;
+      base_yield = cov_claim_yield;
+      base_rob = int'(rob_next[0]);
+      for (int n = 0; held[0] < MSHRS - floor_now(); n++) begin
+        if (dq[n%2].size() == 0) push_load(n % 2, 1'b0, 64'h5000_0000 + longint'(n) * 64, 3, 1'b0, (base_rob + n % 16) % 256);
+        wait_cycles(1);
+      end
+      while (!holder.exists(claim_line)) begin
+        if (dq[0].size() == 0) push_load(0, 1'b0, claim_line << 6, 3, 1'b0, (base_rob + 20) % 256);
+        if (dq[1].size() == 0) push_load(1, 1'b0, 64'h5200_0000 + longint'(cycle % 4) * 64, 3, 1'b0, (base_rob + 40) % 256);
+        wait_cycles(1);
+        for (int n = 0; n < 7 && !holder.exists(claim_line) && cov_claim_block == base_block; n++) begin
+          if (dq[1].size() == 0) push_load(1, 1'b0, 64'h5200_0000 + longint'(cycle % 4) * 64, 3, 1'b0, (base_rob + 40) % 256);
+          wait_cycles(1);
+        end
+      end
+      if (cov_claim_block == base_block) fail("no load refused behind the oldest refused load");
+      drain("claim of the oldest refused load");
+      base_rob = int'(rob_next[0]);
+
+      for (int n = 0; held[0] < MSHRS - floor_now() - 1; n++) begin
+        push_load(0, 1'b0, 64'h5300_0000 + longint'(n) * 64, 3, 1'b0, (base_rob + n % 16) % 256);
+        wait_cycles(3);
+      end
+      push_load(0, 1'b0, 64'h5400_0000, 3, 1'b0, (base_rob + 30) % 256);
+      push_load(1, 1'b0, 64'h5400_0040, 3, 1'b0, (base_rob + 20) % 256);
+      wait_cycles(3);
+      if (cov_claim_yield == base_yield) fail("pipe 0 did not give way to an older pipe 1 miss");
+      if (!holder.exists(64'h5400_0040 >> 6) || holder.exists(64'h5400_0000 >> 6))
+        fail("the older pipe 1 miss did not take the last MSHR");
+      drain("older pipe 1 miss first");
+    end
 
     // a floor above both clamps, with the L2 stalled
     reset_knobs();
@@ -1877,6 +1989,8 @@ module tb_mshr;
         cov_pf_held_mshr, cov_pf_held_fb, cov_pf_held_pipe, cov_pf_refused[PF_SM],
         cov_pf_refused[PF_RESERVE], cov_pf_refused[PF_RESERVE|PF_CAP], cov_pf_refused[PF_WINDOW],
         cov_cap_closed);
+    $display("tb_mshr: claim refusals %0d, pipe 0 gave way %0d, claim moved %0d, prefetches refused by a claim %0d",
+             cov_claim_block, cov_claim_yield, cov_claim_move, cov_pf_refused[PF_CLAIM]);
     $display("PASS %s", NAME);
     $finish;
   end
