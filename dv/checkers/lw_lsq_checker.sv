@@ -182,25 +182,11 @@ module lw_lsq_checker #(
                     cmt_st_valid && !cmt_st_ready && cmt_load_before_store[s] && !cmt_ld_open[s]);
   end
 
-  // CSB HAND-OFF
-  a_csb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   csb_cmt_valid && !csb_cmt_ready |=> csb_cmt_valid && $stable(
-      csb_cmt_thread
-  ) && $stable(
-      csb_cmt_pa
-  ) && $stable(
-      csb_cmt_size
-  ) && $stable(
-      csb_cmt_data
-  ));
-
   // FORWARDING
   a_partial_needs_hit :
   assert property (@(posedge clk) disable iff (!rst_n) (pipe_fwd_partial_s3 & ~pipe_fwd_hit_s3) == 2'b00);
 
   // COVER
-  cover property (@(posedge clk) disable iff (!rst_n) csb_cmt_valid && !csb_cmt_ready);
   cover property (@(posedge clk) disable iff (!rst_n) ordv_valid);
   cover property (@(posedge clk) disable iff (!rst_n) disp_stall[1] && disp_ld_valid[0] && !disp_ld_thread[0] &&
                   disp_ld_ready[0]);
@@ -373,6 +359,78 @@ module lw_lsq_checker #(
     else $error("pipe %0d forwarded %h, the youngest older store holds %h", p,
                 $sampled(pipe_fwd_data_s3[p*64+:64]), $sampled(twin_data_s3[p]));
   end
+
+  // CSB HAND-OFF
+  // A refused store stays the offer of its thread until it is taken, while the other
+  // thread's head may be offered meanwhile. A thread with a refused store is offered again
+  // within 8 cycles, and a thread with a committed head and no refused store is passed over
+  // in no two cycles in a row. The heads come from the twin's view of the SQ.
+  logic [           1:0] csb_head;
+  logic [           1:0] csb_pass;
+  logic [           1:0] csb_refused_q;
+  logic [           1:0] csb_pass_q;
+  logic [      PA_W-1:0] csb_refused_pa   [2];
+  logic [           1:0] csb_refused_size [2];
+  logic [          63:0] csb_refused_data [2];
+  logic [           3:0] csb_skipped_q    [2];  // cycles in a row a refused thread was not offered
+
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      csb_head[t] = twin_sv[t][twin_head[t]] && twin_sc[t][twin_head[t]];
+      csb_pass[t] = csb_head[t] && csb_cmt_valid && csb_cmt_thread != t;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csb_refused_q <= 2'b00;
+      csb_pass_q    <= 2'b00;
+      for (int t = 0; t < 2; t++) csb_skipped_q[t] <= '0;
+    end else begin
+      csb_pass_q <= csb_pass;
+      for (int t = 0; t < 2; t++) begin
+        if (csb_cmt_valid && csb_cmt_thread == t) begin
+          csb_refused_q[t]    <= !csb_cmt_ready;
+          csb_refused_pa[t]   <= csb_cmt_pa;
+          csb_refused_size[t] <= csb_cmt_size;
+          csb_refused_data[t] <= csb_cmt_data;
+          csb_skipped_q[t]    <= '0;
+        end else if (csb_refused_q[t] && csb_skipped_q[t] != 4'hF) begin
+          csb_skipped_q[t] <= csb_skipped_q[t] + 4'd1;
+        end
+      end
+    end
+  end
+
+  a_csb_offer_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) csb_cmt_valid && !csb_cmt_ready |=> csb_cmt_valid);
+
+  a_csb_offer_when_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) csb_cmt_valid == |csb_head);
+
+  a_csb_offer_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n) csb_cmt_valid |-> csb_head[csb_cmt_thread]);
+
+  for (genvar t = 0; t < 2; t++) begin : g_csb_offer
+    a_csb_refused_store_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     csb_cmt_valid && csb_cmt_thread == t && csb_refused_q[t] |->
+                     csb_cmt_pa == csb_refused_pa[t] && csb_cmt_size == csb_refused_size[t] &&
+                     csb_cmt_data == csb_refused_data[t]);
+
+    a_csb_refused_retried :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     csb_refused_q[t] && !(csb_cmt_valid && csb_cmt_thread == t) |-> csb_skipped_q[t] < 4'd7);
+
+    a_csb_turn_after_pass :
+    assert property (@(posedge clk) disable iff (!rst_n) csb_pass_q[t] && !csb_refused_q[t] |-> !csb_pass[t]);
+  end
+
+  cover property (@(posedge clk) disable iff (!rst_n) csb_cmt_valid && !csb_cmt_ready);
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  csb_cmt_valid && csb_cmt_ready && csb_refused_q[!csb_cmt_thread]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  csb_cmt_valid && csb_head == 2'b11 && csb_refused_q[csb_cmt_thread] && !csb_refused_q[!csb_cmt_thread]);
 
 endmodule
 

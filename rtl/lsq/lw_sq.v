@@ -82,6 +82,8 @@ module lw_sq #(
   localparam SQ_PTR_W = SQ_IDX_W + 1;
   localparam LQ_PTR_W = LQ_IDX_W + 1;
   localparam ENTRIES = 2 * SQ_ENTRIES;
+  localparam RETRY_W = 3;
+  localparam [RETRY_W-1:0] RETRY_LAST = 3'd7;  // offers passing a parked head before its retry
 
   function [SQ_PTR_W-1:0] ptr_inc;
     input [SQ_PTR_W-1:0] ptr;
@@ -139,7 +141,7 @@ module lw_sq #(
   reg [ SQ_PTR_W-1:0] cmt_q        [        0:1];  // oldest uncommitted
   reg [ SQ_PTR_W-1:0] tail_q       [        0:1];
   reg [   SQ_IDX_W:0] count_q      [        0:1];
-  reg                 last_thread;
+  reg                 last_thread;  // thread of the last CSB offer
 
   assign sq_tail = {tail_q[1], tail_q[0]};
   assign sq_head = {head_q[1], head_q[0]};
@@ -279,12 +281,19 @@ module lw_sq #(
   assign head_ent0 = {1'b0, head_q[0][SQ_IDX_W-1:0]};
   assign head_ent1 = ent_of(1'b1, head_q[1][SQ_IDX_W-1:0]);
   wire [1:0] csb_cand = {head1_valid && head1_committed, head0_valid && head0_committed};
-  // The choice is held while the CSB stalls it, so the offered store stays stable.
-  reg csb_hold;
-  reg csb_hold_thread;
-  wire csb_sel = csb_hold ? csb_hold_thread : csb_cand[1] && (~csb_cand[0] || ~last_thread);
+  // A thread whose head the CSB refused is parked, and the other thread's head is offered
+  // instead, so a thread held at its CSB cap does not stop the other. The parked head is
+  // offered again whenever the other thread has none, and at least every 8 cycles.
+  // The choice uses registers and the two candidate bits only, because the CSB's ready
+  // depends on the offered thread.
+  reg  [        1:0] csb_park;
+  reg  [RETRY_W-1:0] csb_wait;  // offers in a row that passed a parked head
+  wire               csb_retry = csb_wait == RETRY_LAST;
+  wire               csb_turn = (csb_park[0] ^ csb_park[1]) ? (csb_retry ? csb_park[1] : csb_park[0]) : ~last_thread;
+  wire               csb_sel = (csb_cand[0] && csb_cand[1]) ? csb_turn : csb_cand[1];
   assign csb_ent = csb_sel ? head_ent1 : head_ent0;
   wire csb_take = csb_cmt_valid && csb_cmt_ready;
+  wire csb_pass = csb_cmt_valid && csb_park[~csb_sel];
 
   assign csb_cmt_valid  = |csb_cand;
   assign csb_cmt_thread = csb_sel;
@@ -347,12 +356,17 @@ module lw_sq #(
         tail_q[t]  <= {SQ_PTR_W{1'b0}};
         count_q[t] <= {(SQ_IDX_W + 1) {1'b0}};
       end
-      last_thread     <= 1'b0;
-      csb_hold        <= 1'b0;
-      csb_hold_thread <= 1'b0;
+      last_thread <= 1'b0;
+      csb_park    <= 2'b00;
+      csb_wait    <= {RETRY_W{1'b0}};
     end else begin
-      csb_hold        <= csb_cmt_valid && ~csb_cmt_ready;
-      csb_hold_thread <= csb_sel;
+      if (csb_cmt_valid) begin
+        last_thread       <= csb_sel;
+        csb_park[csb_sel] <= ~csb_cmt_ready;
+      end
+      if (!csb_pass) csb_wait <= {RETRY_W{1'b0}};
+      else if (csb_sel == last_thread) csb_wait <= csb_wait + 1'b1;
+      else csb_wait <= {{(RETRY_W - 1) {1'b0}}, 1'b1};
 
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (sq_wr_valid && ent_valid[e] && ent_of(sq_wr_thread, sq_wr_idx) == e[SQ_IDX_W:0]) begin
@@ -372,10 +386,7 @@ module lw_sq #(
         if (cmt_barrier) ent_valid[cmt_ent] <= 1'b0;
       end
 
-      if (csb_take) begin
-        ent_valid[csb_ent] <= 1'b0;
-        last_thread        <= csb_sel;
-      end
+      if (csb_take) ent_valid[csb_ent] <= 1'b0;
 
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (squash[e]) ent_valid[e] <= 1'b0;

@@ -378,8 +378,9 @@ module lsq_bench #(
   int                        st_num_next        [2];
   logic       [         7:0] rob_next           [2];
   int                        last_ordv;
-  int                        last_csb;
-  int                        csb_stalled;
+  int                        last_csb;  // thread of the last CSB offer
+  logic                      csb_parked         [2];  // head refused and not taken since
+  int                        csb_passed         [2];  // offers in a row that passed a parked head
   pipe_t                     s1                 [2];
   pipe_t                     s2                 [2];
   logic                      exp_s3_v           [2];
@@ -444,6 +445,7 @@ module lsq_bench #(
   int                        n_flush;
   int                        n_csb_stall;
   int                        n_csb_take;
+  int                        n_csb_pass;
   int                        n_fence_refused;
   int                        n_fence_taken;
   int                        n_cmt_st_held;
@@ -605,7 +607,8 @@ module lsq_bench #(
     end
     last_ordv      = 0;
     last_csb       = 0;
-    csb_stalled    = -1;
+    csb_parked     = '{1'b0, 1'b0};
+    csb_passed     = '{0, 0};
     err_next       = 1'b0;
     ntf_prev_valid = 4'b0000;
     ntf_prev_line  = '0;
@@ -1367,8 +1370,14 @@ module lsq_bench #(
       logic cand[2];
       int   sel;
       for (int t = 0; t < 2; t++) cand[t] = sq[t].size() > 0 && sq[t][0].committed;
-      sel = (cand[1] && (!cand[0] || last_csb == 0)) ? 1 : 0;
-      if (csb_stalled >= 0) sel = csb_stalled;
+      // A parked head yields to the other thread's head, and is offered again after 7
+      // offers in a row that passed it. Two parked heads, or none, take turns.
+      if (cand[0] && cand[1]) begin
+        if (csb_parked[0] != csb_parked[1]) begin
+          sel = csb_parked[0] ? 1 : 0;
+          if (csb_passed[1-sel] == 7) sel = 1 - sel;
+        end else sel = 1 - last_csb;
+      end else sel = cand[1] ? 1 : 0;
       if (csb_cmt_valid !== (cand[0] || cand[1]))
         fail($sformatf("csb_cmt_valid is %b", csb_cmt_valid));
       if (cand[0] || cand[1]) begin
@@ -1707,13 +1716,21 @@ module lsq_bench #(
         end
       end
     end
-    csb_stalled = (csb_cmt_valid && !csb_cmt_ready) ? int'(csb_cmt_thread) : -1;
+    for (int t = 0; t < 2; t++) begin
+      if (csb_cmt_valid && csb_cmt_thread != t && csb_parked[t]) begin
+        csb_passed[t]++;
+        n_csb_pass++;
+      end else csb_passed[t] = 0;
+    end
+    if (csb_cmt_valid) begin
+      csb_parked[csb_cmt_thread] = !csb_cmt_ready;
+      last_csb = csb_cmt_thread;
+    end
     if (csb_cmt_valid && csb_cmt_ready) begin
       int sel;
       sel = csb_cmt_thread;
       void'(sq[sel].pop_front());
       sq_head[sel] = (sq_head[sel] + 1) % SQ_ENTRIES;
-      last_csb = sel;
       n_csb_take++;
     end else if (csb_cmt_valid) n_csb_stall++;
     if (cmt_st_valid && exp_cmt_st_ready) begin
@@ -1803,6 +1820,186 @@ module lsq_bench #(
     end
   endtask
 
+  // REFUSED HAND-OFF CASE
+  // The CSB refuses every store of thread 0, as at its cap with its lines waiting for fills,
+  // while it takes those of thread 1. Thread 1's store must leave its SQ at once and its
+  // FENCE must be accepted within 64 cycles of the store's commit. Each thread's stores must
+  // reach the CSB in commit order with their own address and data.
+  typedef struct {
+    int          idx;
+    logic [7:0]  rob;
+    logic [43:0] pa;
+    logic [63:0] data;
+  } handoff_st_t;
+
+  logic        ho_refuse   [2];
+  int          ho_busy     [2];
+  handoff_st_t ho_expect   [2] [$];
+  int          ho_offers   [2];
+  int          ho_refused  [2];
+  int          ho_taken    [2];
+  int          ho_now;
+  logic  [7:0] ho_rob      [2];
+
+  // CSB side of one cycle, after the other inputs of the cycle are driven
+  task automatic handoff_cycle();
+    int t;
+    for (int k = 0; k < 2; k++) csb_thread_busy[k] = ho_busy[k] > 0;
+    csb_cmt_ready = csb_cmt_valid && !ho_refuse[csb_cmt_thread];
+    #1;
+    t = csb_cmt_thread;
+    if (csb_cmt_valid) begin
+      ho_offers[t]++;
+      if (ho_expect[t].size() == 0) fail($sformatf("CSB offer of thread %0d with no committed store", t));
+      if (csb_cmt_pa !== ho_expect[t][0].pa || csb_cmt_size !== 2'd3 || csb_cmt_data !== ho_expect[t][0].data)
+        fail($sformatf("CSB offer of thread %0d: pa %h data %h, expected pa %h data %h", t, csb_cmt_pa,
+                       csb_cmt_data, ho_expect[t][0].pa, ho_expect[t][0].data));
+      if (!csb_cmt_ready) ho_refused[t]++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (csb_cmt_valid && csb_cmt_ready && t == k) begin
+        void'(ho_expect[k].pop_front());
+        ho_taken[k]++;
+        ho_busy[k] = 6;
+      end else if (ho_busy[k] > 0) ho_busy[k]--;
+    end
+    ho_now++;
+  endtask
+
+  task automatic handoff_dispatch(int t, logic [2:0] op, output int idx);
+    @(negedge clk);
+    drive_idle();
+    disp_st_valid  = 1'b1;
+    disp_st_thread = t[0];
+    disp_st_rob    = ho_rob[t];
+    disp_st_op     = op;
+    disp_st_size   = 2'd3;
+    disp_st_pos    = LW_SPOS_LAST;
+    handoff_cycle();
+    if (disp_st_ready !== 1'b1) fail($sformatf("refused-hand-off case: dispatch of thread %0d refused", t));
+    idx       = int'(disp_st_sq_idx);
+    ho_rob[t] = ho_rob[t] + 8'd1;
+  endtask
+
+  task automatic handoff_store(int t, output handoff_st_t st);
+    handoff_dispatch(t, LW_SOP_STORE, st.idx);
+    st.pa   = {line_base[rnd(3)], 3'(rnd(8)), 3'b000};
+    st.data = rnd64();
+    @(negedge clk);
+    drive_idle();
+    st_iss_valid  = 1'b1;
+    st_iss_thread = t[0];
+    st_iss_sq_idx = st.idx[SQ_IDX_W-1:0];
+    st_iss_base   = {58'd0, st.pa[5:0]};
+    st_iss_offset = '0;
+    st_iss_data   = st.data;
+    handoff_cycle();
+    @(negedge clk);
+    drive_idle();
+    st_tlb_hit_s2 = 1'b1;
+    st_tlb_pa_s2  = st.pa;
+    handoff_cycle();
+  endtask
+
+  task automatic handoff_commit(int t, handoff_st_t st);
+    @(negedge clk);
+    drive_idle();
+    cmt_st_valid  = 1'b1;
+    cmt_st_thread = t[0];
+    cmt_st_sq_idx = st.idx[SQ_IDX_W-1:0];
+    handoff_cycle();
+    if (cmt_st_ready !== 1'b1) fail($sformatf("refused-hand-off case: commit of thread %0d refused", t));
+    ho_expect[t].push_back(st);
+  endtask
+
+  task automatic handoff_idle(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      drive_idle();
+      handoff_cycle();
+    end
+  endtask
+
+  task automatic run_refused_handoff();
+    handoff_st_t held[$];
+    handoff_st_t stream[$];
+    handoff_st_t st;
+    int          fence_idx;
+    int          commit_at;
+    int          stream_n;
+    int          offers0;
+    run_reset(3);
+    @(negedge clk);
+    drive_idle();
+    rst_n = 1'b1;
+    for (int t = 0; t < 2; t++) begin
+      ho_refuse[t]  = 1'b0;
+      ho_busy[t]    = 0;
+      ho_offers[t]  = 0;
+      ho_refused[t] = 0;
+      ho_taken[t]   = 0;
+      ho_rob[t]     = 8'(rnd(256));
+      ho_expect[t].delete();
+    end
+    ho_now = 0;
+
+    // thread 0 commits stores that the CSB keeps refusing
+    ho_refuse[0] = 1'b1;
+    for (int i = 0; i < SQ_ENTRIES - 1; i++) begin
+      handoff_store(0, st);
+      held.push_back(st);
+    end
+    foreach (held[i]) handoff_commit(0, held[i]);
+    handoff_idle(20);
+    if (ho_refused[0] == 0) fail("refused-hand-off case: thread 0 was never refused");
+
+    // thread 1 commits a store and presents its FENCE from the next cycle on
+    handoff_store(1, st);
+    handoff_dispatch(1, LW_SOP_FENCE, fence_idx);
+    handoff_commit(1, st);
+    commit_at = ho_now - 1;
+    forever begin
+      @(negedge clk);
+      drive_idle();
+      cmt_st_valid  = 1'b1;
+      cmt_st_thread = 1'b1;
+      cmt_st_sq_idx = fence_idx[SQ_IDX_W-1:0];
+      handoff_cycle();
+      if (cmt_st_ready === 1'b1) break;
+      if (ho_now - commit_at > 64)
+        fail($sformatf("refused-hand-off case: FENCE of thread 1 not accepted %0d cycles after its store, %0d of its stores taken",
+                       ho_now - commit_at, ho_taken[1]));
+    end
+    $display("tb_lsq %s: refused hand-off: FENCE of thread 1 accepted %0d cycles after its store", NAME,
+             ho_now - commit_at);
+    handoff_idle(2);
+
+    // a stream of thread 1 passes the refused head, which is still offered now and then
+    stream_n = SQ_ENTRIES;
+    ho_refuse[1] = 1'b1;
+    for (int i = 0; i < stream_n; i++) begin
+      handoff_store(1, st);
+      stream.push_back(st);
+    end
+    foreach (stream[i]) handoff_commit(1, stream[i]);
+    handoff_idle(4);
+    offers0 = ho_offers[0];
+    ho_refuse[1] = 1'b0;
+    handoff_idle(stream_n + stream_n / 7 + 4);
+    if (ho_expect[1].size() != 0)
+      fail($sformatf("refused-hand-off case: %0d stores of thread 1 left behind the refused thread", ho_expect[1].size()));
+    if (stream_n >= 9 && ho_offers[0] == offers0) fail("refused-hand-off case: the refused head was not offered again");
+
+    // once the CSB takes thread 0 again, its stores leave in order
+    ho_refuse[0] = 1'b0;
+    handoff_idle(SQ_ENTRIES + 4);
+    if (ho_expect[0].size() != 0 || sq_occ !== '0)
+      fail($sformatf("refused-hand-off case: %0d stores of thread 0 still held", ho_expect[0].size()));
+    $display("tb_lsq %s: refused hand-off: offers %0d and %0d, refused %0d and %0d", NAME, ho_offers[0],
+             ho_offers[1], ho_refused[0], ho_refused[1]);
+    drive_idle();
+  endtask
+
   // RESET CHECK
   task automatic check_in_reset();
     if (disp_ld_ready !== 2'b00 || disp_st_ready !== 1'b0 || st_iss_ready !== 1'b0 || cmt_ld_ready !== 2'b00 ||
@@ -1854,6 +2051,7 @@ module lsq_bench #(
     n_flush = 0;
     n_csb_stall = 0;
     n_csb_take = 0;
+    n_csb_pass = 0;
     n_fence_refused = 0;
     n_fence_taken = 0;
     n_cmt_st_held = 0;
@@ -1915,9 +2113,9 @@ module lsq_bench #(
         NAME, n_isolation, n_rule_refusal, n_fwd_full, n_fwd_partial, n_fwd_none, n_fwd_youngest,
         n_order_replay, n_wrap_fwd);
     $display(
-        "tb_lsq %s: violation entry %0d s2 %0d ntf %0d second %0d ordv %0d flush %0d csb stall %0d take %0d",
+        "tb_lsq %s: violation entry %0d s2 %0d ntf %0d second %0d ordv %0d flush %0d csb stall %0d take %0d pass %0d",
         NAME, n_viol_entry, n_viol_s2, n_ntf_flag, n_ntf_second, n_ordv, n_flush, n_csb_stall,
-        n_csb_take);
+        n_csb_take, n_csb_pass);
     $display(
         "tb_lsq %s: fence refused %0d taken %0d misuse %0d reset %0d st exc %0d replay %0d load commits %0d",
         NAME, n_fence_refused, n_fence_taken, n_misuse, n_reset_first, n_st_exc, n_st_replay,
@@ -1934,6 +2132,7 @@ module lsq_bench #(
     if (n_ntf_flag == 0 || n_ntf_second == 0) fail("notification case missed");
     if (n_ordv == 0 || n_flush == 0) fail("no order report or flush");
     if (n_csb_stall == 0 || n_csb_take == 0) fail("no CSB back-pressure");
+    if (n_csb_pass == 0) fail("no CSB offer passed a refused head");
     if (n_fence_refused == 0 || n_fence_taken == 0) fail("FENCE commit gating missed");
     // A load behind a FENCE, LR, SC or AMO replays with order until that operation
     // commits, so no performed load can follow a refused store slot yet and the load-held
@@ -1942,6 +2141,7 @@ module lsq_bench #(
     if (n_misuse == 0) fail("no interface misuse");
     if (n_reset_first < 3) fail("reset case missed");
     if (n_st_exc == 0 || n_st_replay == 0) fail("store exception or replay missed");
+    run_refused_handoff();
     done = 1'b1;
   end
 
