@@ -141,7 +141,8 @@ module lw_sq #(
   reg [ SQ_PTR_W-1:0] cmt_q        [        0:1];  // oldest uncommitted
   reg [ SQ_PTR_W-1:0] tail_q       [        0:1];
   reg [   SQ_IDX_W:0] count_q      [        0:1];
-  reg                 last_thread;  // thread of the last CSB offer
+  reg                 last_thread;  // thread last taken by the CSB
+  reg                 last_offer;
 
   assign sq_tail = {tail_q[1], tail_q[0]};
   assign sq_head = {head_q[1], head_q[0]};
@@ -281,15 +282,17 @@ module lw_sq #(
   assign head_ent0 = {1'b0, head_q[0][SQ_IDX_W-1:0]};
   assign head_ent1 = ent_of(1'b1, head_q[1][SQ_IDX_W-1:0]);
   wire [1:0] csb_cand = {head1_valid && head1_committed, head0_valid && head0_committed};
-  // A thread whose head the CSB refused is parked, and the other thread's head is offered
-  // instead, so a thread held at its CSB cap does not stop the other. The parked head is
-  // offered again whenever the other thread has none, and at least every 8 cycles.
-  // The choice uses registers and the two candidate bits only, because the CSB's ready
-  // depends on the offered thread.
+  // With both heads committed, the thread not taken last goes first. A head that the CSB
+  // refused is parked, and a parked first thread yields to an unparked other thread, so a
+  // thread held at its CSB cap does not stop the other. A parked head passed over for 7
+  // offers in a row is offered next. The choice uses registers and the two candidate bits
+  // only, because the CSB's ready depends on the offered thread.
   reg  [        1:0] csb_park;
   reg  [RETRY_W-1:0] csb_wait;  // offers in a row that passed a parked head
   wire               csb_retry = csb_wait == RETRY_LAST;
-  wire               csb_turn = (csb_park[0] ^ csb_park[1]) ? (csb_retry ? csb_park[1] : csb_park[0]) : ~last_thread;
+  wire               csb_first = ~last_thread;
+  wire               csb_base = csb_first ^ (csb_park[csb_first] & ~csb_park[~csb_first]);
+  wire               csb_turn = csb_retry ? ~last_offer : csb_base;
   wire               csb_sel = (csb_cand[0] && csb_cand[1]) ? csb_turn : csb_cand[1];
   assign csb_ent = csb_sel ? head_ent1 : head_ent0;
   wire csb_take = csb_cmt_valid && csb_cmt_ready;
@@ -357,15 +360,17 @@ module lw_sq #(
         count_q[t] <= {(SQ_IDX_W + 1) {1'b0}};
       end
       last_thread <= 1'b0;
+      last_offer  <= 1'b0;
       csb_park    <= 2'b00;
       csb_wait    <= {RETRY_W{1'b0}};
     end else begin
       if (csb_cmt_valid) begin
-        last_thread       <= csb_sel;
+        last_offer        <= csb_sel;
         csb_park[csb_sel] <= ~csb_cmt_ready;
       end
+      if (csb_take) last_thread <= csb_sel;
       if (!csb_pass) csb_wait <= {RETRY_W{1'b0}};
-      else if (csb_sel == last_thread) csb_wait <= csb_wait + 1'b1;
+      else if (csb_sel == last_offer) csb_wait <= csb_wait + 1'b1;
       else csb_wait <= {{(RETRY_W - 1) {1'b0}}, 1'b1};
 
       for (e = 0; e < ENTRIES; e = e + 1) begin

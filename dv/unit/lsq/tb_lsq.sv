@@ -378,7 +378,7 @@ module lsq_bench #(
   int                        st_num_next        [2];
   logic       [         7:0] rob_next           [2];
   int                        last_ordv;
-  int                        last_csb;  // thread of the last CSB offer
+  int                        last_csb;
   logic                      csb_parked         [2];  // head refused and not taken since
   int                        csb_passed         [2];  // offers in a row that passed a parked head
   pipe_t                     s1                 [2];
@@ -1370,13 +1370,12 @@ module lsq_bench #(
       logic cand[2];
       int   sel;
       for (int t = 0; t < 2; t++) cand[t] = sq[t].size() > 0 && sq[t][0].committed;
-      // A parked head yields to the other thread's head, and is offered again after 7
-      // offers in a row that passed it. Two parked heads, or none, take turns.
+      // The thread not taken last goes first unless it is parked and the other is not. A
+      // parked head passed over 7 times in a row is offered next.
       if (cand[0] && cand[1]) begin
-        if (csb_parked[0] != csb_parked[1]) begin
-          sel = csb_parked[0] ? 1 : 0;
-          if (csb_passed[1-sel] == 7) sel = 1 - sel;
-        end else sel = 1 - last_csb;
+        sel = 1 - last_csb;
+        if (csb_parked[sel] && !csb_parked[1-sel]) sel = 1 - sel;
+        for (int t = 0; t < 2; t++) if (csb_parked[t] && csb_passed[t] == 7) sel = t;
       end else sel = cand[1] ? 1 : 0;
       if (csb_cmt_valid !== (cand[0] || cand[1]))
         fail($sformatf("csb_cmt_valid is %b", csb_cmt_valid));
@@ -1722,15 +1721,13 @@ module lsq_bench #(
         n_csb_pass++;
       end else csb_passed[t] = 0;
     end
-    if (csb_cmt_valid) begin
-      csb_parked[csb_cmt_thread] = !csb_cmt_ready;
-      last_csb = csb_cmt_thread;
-    end
+    if (csb_cmt_valid) csb_parked[csb_cmt_thread] = !csb_cmt_ready;
     if (csb_cmt_valid && csb_cmt_ready) begin
       int sel;
       sel = csb_cmt_thread;
       void'(sq[sel].pop_front());
       sq_head[sel] = (sq_head[sel] + 1) % SQ_ENTRIES;
+      last_csb = sel;
       n_csb_take++;
     end else if (csb_cmt_valid) n_csb_stall++;
     if (cmt_st_valid && exp_cmt_st_ready) begin
@@ -1985,7 +1982,7 @@ module lsq_bench #(
     handoff_idle(4);
     offers0 = ho_offers[0];
     ho_refuse[1] = 1'b0;
-    handoff_idle(stream_n + stream_n / 7 + 4);
+    handoff_idle(stream_n + stream_n / 7 + 12);
     if (ho_expect[1].size() != 0)
       fail($sformatf("refused-hand-off case: %0d stores of thread 1 left behind the refused thread", ho_expect[1].size()));
     if (stream_n >= 9 && ho_offers[0] == offers0) fail("refused-hand-off case: the refused head was not offered again");
