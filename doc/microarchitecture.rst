@@ -157,6 +157,12 @@ bytes used for smaller sizes) and ``pa`` its byte address. ``thread_busy[t]`` is
 while thread t holds any CSB entry. ``st_drained[t]`` from the LSQ is high when thread
 t has no committed store in the SQ and ``thread_busy[t]`` is low.
 
+Each thread's committed stores reach the CSB in commit order. With both heads waiting,
+the thread not taken last goes first. A head that the CSB refuses is parked until it is
+taken, and a parked thread yields to the other thread when that thread's head is not
+parked, so a thread held at its CSB cap does not hold the other. A parked head is
+offered again at least every 8 cycles, and a refused store is offered unchanged.
+
 ``fwd_*_s2`` on the CSB is the pipe's S2 address broadcast. The CSB registers for S3
 the load-aligned bytes of the load's own thread entries for that line, and their mask.
 
@@ -292,6 +298,14 @@ no acquire until the slot is clear.
 
 Allocation follows the floor and cap rule of the specification. Each thread may fill
 at most ``TARGETS - 1`` target slots of one MSHR.
+
+The allocator keeps a claim per thread (ROB id and a 5-bit lapse count) for the oldest
+load that the policy refused. Without it, a freed MSHR goes to whichever load reaches S3
+first, so a core that issues a replayed load late lets younger loads pass it until commit
+stalls and the LQ fills. The claim keeps only the thread's last MSHR, and only from loads
+more than 16 ROB ids behind the claimant, because an MSHR left idle until the claimant
+returns costs more refill than it wins. For the same reason pipe 0 yields the thread's
+last MSHR to an older miss of its thread on pipe 1.
 
 After allocation an MSHR asks ``lw_evict`` for a victim (``vic_req_*``, one request a
 cycle). ``vic_gnt`` answers in the same cycle with the way, or low when no way
