@@ -1376,7 +1376,8 @@ Every target test of the block runs a second time with ``+pf=8181`` (both enable
 DEGREE 8), under the name of the test followed by ``_pf``, and is judged against the same
 target as the run without it. These are ``hit_latency``, ``two_loads_per_cycle``,
 ``refill_bw``, ``isolation`` (thread 1's prefetcher is on through its storm),
-``grant_fairness`` and the seven ``store_throughput`` tests of the measured results.
+``grant_fairness``, the seven ``store_throughput`` tests of the measured results,
+``store_rate_12lines_words_loads`` and the four ``refill_stream`` tests.
 
 The MSHR side of the prefetcher is exercised by ``tb_mshr`` and ``tb_mshr_small``. Their
 model follows the interface specification (section MSHR accounting) and is compared
