@@ -561,16 +561,16 @@ Each thread owns half of the LQ and SQ. The shared pools are governed as follows
   than F MSHRs is never refused one. A thread may hold at most ``MSHRS - F``. It takes
   one beyond its floor only while the free MSHRs exceed what the other thread still
   needs to reach its floor, and not at all while it holds ``MSHRS/2`` or more and the
-  other thread was refused one in the last 64 cycles.
-  The last MSHR left to a thread is kept for its oldest refused load (section MSHR
-  accounting, Claim).
+  other thread was refused one in the last 64 cycles. The last MSHR left to a thread can
+  be kept from its younger loads for an older refused load (section MSHR accounting).
 * Targets: a thread fills at most ``TARGETS - 1`` target slots of one MSHR.
 * CSB: a thread holds at most CSB_THREAD_MAX lines. A line counts once while the CSB
   holds committed stores of the thread to it, also while an earlier entry of the line
   is being written, and the CSB occupancy counter reads this count. A thread that holds
   CSB_THREAD_MAX entries or more takes no further entry while the other thread, holding
-  fewer than CSB_ENTRIES - CSB_THREAD_MAX entries, waits for one, from that thread's
-  refusal until it takes an entry, and for at most 64 cycles.
+  fewer than CSB_ENTRIES - CSB_THREAD_MAX entries, waits for one. The wait counts from
+  that thread's refusal until it takes an entry, and ends 64 cycles after its last
+  refusal at the latest.
 * Write-back buffer: each thread is guaranteed ``min(MSHR_FLOOR, 4)`` entries and holds
   at most WBB_THREAD_MAX.
 * Ways: a thread allocates only into the ways of its mask. Hits are allowed in every
@@ -838,17 +838,19 @@ With the prefetcher, the MSHR rule of the Isolation section reads as follows.
   too. Beyond its floor, a demand miss of t takes an MSHR only while H(t) < N - F and the
   free MSHRs exceed R(u), and not at all while H(t) >= N/2 and the fair-share window of u
   is open.
-* Claim. A demand miss of t that is refused makes its load the claimant of t, unless an
-  older claimant of t stands. The claim ends when the claimant's load reaches the MSHRs
-  and is not refused, when it is flushed, or 16 cycles after its last refusal. While it
-  stands, a demand miss of t beyond its floor whose ROB id is more than 16 after the
-  claimant's is refused if it would take the last MSHR left to t (H(t) + 1 = N - F, or
-  free MSHRs at most R(u) + 1). In that case, when both pipes carry demand misses of t to
-  different lines in one cycle, the older of them goes first.
+* Claim. A demand miss of t that is refused an MSHR makes its load the claimant of t,
+  unless an older claimant of t stands. The claim ends when the claimant's load reaches
+  the MSHRs and is not refused, when it is flushed, or 16 cycles after its last refusal.
+  While it stands, a demand miss of t beyond its floor whose ROB id is more than 16 after
+  the claimant's is refused if it would take the last MSHR left to t (H(t) + 1 = N - F,
+  or free MSHRs at most R(u) + 1).
+* Last MSHR. When both pipes carry demand misses of t beyond its floor in one cycle, each
+  needing a new MSHR for a different line, and only the last MSHR is left to t, the older
+  of the two goes first. This holds whether or not a claim stands.
 * Prefetch. A prefetch request of t is granted an MSHR only when, after the grant, the
   free MSHRs still number at least R(t) + R(u) and H(t) is at most N - F, when the
-  fair-share window of u is closed, and when no claim of t stands. A request that is not granted in its cycle is
-  dropped.
+  fair-share window of u is closed, and when no claim of t stands. A request that is not
+  granted in its cycle is dropped.
 * Fair-share window. The window of a thread is open while a demand miss of that thread
   was refused an MSHR in the last 64 cycles with the thread holding fewer than N - F.
   A refused prefetch request never opens it, nor does a demand miss refused at its

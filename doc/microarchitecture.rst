@@ -110,11 +110,22 @@ store in the SQ. A violation therefore reaches the order violation port one cycl
 later than a search in S2 would report it, and no later than the cycle after the store's
 response unless an older flagged load of the thread is still unreported.
 
-The LSQ watches the load responses and the late port to track each load. A response
-of kind data, or a late answer, makes the load performed. An exception also makes it
-performed, but the entry then holds no address, because a line-crossing or faulting load
-never records one, so neither the store search nor a notification matches it. Replay
-returns it to not issued. Miss leaves it waiting for its late answer.
+The LQ keeps a state per load, set by the S2 address broadcast, the load responses and
+the late port:
+
+====== =============================================================================
+State  Meaning
+====== =============================================================================
+IDLE   not issued, or answered replay
+ISSUED address recorded in S2, value to come, also after a miss answer
+FAULT  answered with an exception, no address
+DONE   answered data or a late answer
+====== =============================================================================
+
+The store search and the notifications match loads in ISSUED and DONE, and a load in
+FAULT or DONE is performed. A line-crossing or faulting load records no address in S2,
+so its entry keeps the address of an earlier load, and FAULT keeps that address out of
+both searches.
 
 Ordering notifications
 ----------------------
@@ -123,11 +134,11 @@ Ordering notifications
 ``ntf_line`` was taken away from (probe, eviction) or written by another hart (the
 other thread's drain or atomic). Source 0 is eviction, 1 is probe, 2 is drain, 3 is
 atomic. The atomics unit reads the same wires to clear reservations. The LQ of every
-thread whose bit is set flags each load to that line whose address is recorded, that is
-issued or performed with a value, and that has an older load that is not performed. The LQ applies a notification in the cycle it
-arrives and again in the next cycle, and in both cycles it also matches the loads in
-S2 of either pipe (``pipe_addr_*_s2``), so that a load that read the tags just before
-the change is caught. A flagged load is reported once on the order violation port and
+thread whose bit is set flags each load to that line whose address is recorded (ISSUED
+or DONE) and that has an older load that is not performed. The LQ applies a notification
+in the cycle it arrives and again in the next cycle, and in both cycles it also matches
+the loads in S2 of either pipe (``pipe_addr_*_s2``), so that a load that read the tags
+just before the change is caught. A flagged load is reported once on the order violation port and
 its commit is refused.
 
 Commit order
@@ -146,7 +157,7 @@ and the store slot of one thread comes from two positions recorded at dispatch:
 The load is older than the store when the two positions are equal, because every store
 ahead of the load has then committed. Otherwise the store is older. The positions keep
 the wrap bit, so SQ_ENTRIES uncommitted stores ahead of a load are not mistaken for
-none. A load slot 1 of the thread of slot 0 is always younger than slot 0, as before.
+none. A load slot 1 of the thread of slot 0 is always younger than slot 0.
 
 Committed stores
 ----------------
@@ -157,11 +168,14 @@ bytes used for smaller sizes) and ``pa`` its byte address. ``thread_busy[t]`` is
 while thread t holds any CSB entry. ``st_drained[t]`` from the LSQ is high when thread
 t has no committed store in the SQ and ``thread_busy[t]`` is low.
 
-Each thread's committed stores reach the CSB in commit order. With both heads waiting,
-the thread not taken last goes first. A head that the CSB refuses is parked until it is
-taken, and a parked thread yields to the other thread when that thread's head is not
-parked, so a thread held at its CSB cap does not hold the other. A parked head is
-offered again at least every 8 cycles, and a refused store is offered unchanged.
+Each thread's committed stores reach the CSB in commit order. With both heads committed,
+the thread not taken last is offered first. A head that the CSB refuses is parked until
+it is taken, and a parked thread gives its turn to the other thread when that thread's
+head is not parked, so a thread held at its CSB cap does not hold back the other. After
+7 offers in a row that pass a parked head, the parked head is offered next. The offer
+can therefore move to the other thread while it is refused. The choice is made from
+registers and the two candidate bits only, because the CSB's ready depends on the
+offered thread.
 
 ``fwd_*_s2`` on the CSB is the pipe's S2 address broadcast. The CSB registers for S3
 the load-aligned bytes of the load's own thread entries for that line, and their mask.
@@ -299,13 +313,14 @@ no acquire until the slot is clear.
 Allocation follows the floor and cap rule of the specification. Each thread may fill
 at most ``TARGETS - 1`` target slots of one MSHR.
 
-The allocator keeps a claim per thread (ROB id and a 5-bit lapse count) for the oldest
-load that the policy refused. Without it, a freed MSHR goes to whichever load reaches S3
-first, so a core that issues a replayed load late lets younger loads pass it until commit
-stalls and the LQ fills. The claim keeps only the thread's last MSHR, and only from loads
-more than 16 ROB ids behind the claimant, because an MSHR left idle until the claimant
-returns costs more refill than it wins. For the same reason pipe 0 yields the thread's
-last MSHR to an older miss of its thread on pipe 1.
+The allocator keeps the claim of the interface specification (section MSHR accounting)
+per thread, as the claimant's ROB id and a 5-bit count loaded with 16 at each refusal of
+the claimant. Without a claim, a freed MSHR goes to whichever load reaches S3 first, so a
+core that issues a replayed load late lets younger loads pass it until commit stalls and
+the LQ fills. Loads within 16 ROB ids of the claimant may still take the thread's last
+MSHR, because an MSHR left idle until the claimant returns costs more refill than the
+claim wins. For the same reason pipe 0 yields the thread's last MSHR to an older miss of
+its thread on pipe 1, with or without a claim.
 
 After allocation an MSHR asks ``lw_evict`` for a victim (``vic_req_*``, one request a
 cycle). ``vic_gnt`` answers in the same cycle with the way, or low when no way
@@ -313,11 +328,12 @@ qualifies, and the MSHR asks again later. The MSHR that asks is chosen in the cy
 before and registered with its set and thread, so that the victim choice starts from
 flops. The choice prefers, in this order, another waiting MSHR that may ask now, an
 MSHR allocated in that cycle, and a waiting MSHR that is held back by a fill buffer
-(its slot or its set). A new miss therefore asks in the cycle after its allocation, as
-before. In its own cycle the request is dropped if the MSHR no longer qualifies. ``vic_settled_*`` follows when the victim's
-data has been read out into the write-back buffer, or in the next cycle for a clean or
-invalid victim. An MSHR sends its acquire only after its victim is settled and no
-valid write-back buffer entry holds its line (``wbb_valid``, ``wbb_line``).
+(its slot or its set). A new miss therefore asks in the cycle after its allocation. In
+its own cycle the request is dropped if the MSHR no longer qualifies. ``vic_settled_*``
+follows when the victim's data has been read out into the write-back buffer, or in the
+next cycle for a clean or invalid victim. An MSHR sends its acquire only after its
+victim is settled and no valid write-back buffer entry holds its line (``wbb_valid``,
+``wbb_line``).
 ``rsv_*`` lists the way that every valid MSHR holds, from victim choice until the MSHR
 frees. ``lw_evict`` never picks a reserved way.
 
@@ -441,13 +457,17 @@ and D4 reads the data from the entry registers two cycles later, so the store is
 written with the others. A store to a line whose only entry is closed opens a second
 entry, which records the closed one as its predecessor and is not ready until the
 predecessor frees. So a line and thread have at most one closed and one open entry,
-the open one is the younger, and the two write in commit order. A thread's lines are
-counted as its entries that wait for no predecessor, and ``occ`` reports them. A commit
-is refused only when it needs a new entry and none is free, when it starts a new line
-while the thread holds CSB_THREAD_MAX lines, or when the thread holds CSB_THREAD_MAX
-entries or more while the other thread's share window is open. The window opens when
-the other thread, holding fewer than CSB_ENTRIES - CSB_THREAD_MAX entries, is refused
-an entry, and closes when it takes one or 64 cycles after its last refusal.
+the open one is the younger, and the two write in commit order.
+
+The per-thread cap and share follow the interface specification (section Isolation). A
+thread's lines are its valid entries that wait for no predecessor, and ``occ`` reports
+them. A commit that needs a new entry is refused when none is free, when it starts a new
+line at the cap, or when its thread holds CSB_THREAD_MAX entries or more while the other
+thread's share window is open. Each thread's window is a 7-bit count, loaded with 64 when
+the thread is refused while it holds fewer than CSB_ENTRIES - CSB_THREAD_MAX entries, and
+cleared when it takes an entry. No entries are set aside for the share. The entries of a
+thread beyond CSB_THREAD_MAX are second entries, which wait for closed entries that free
+in drain time, so the waiting thread then finds an entry free.
 
 Forwarding takes the bytes of both entries of the load's line and thread, with the open
 entry's bytes over the closed entry's bytes, and a commit of the same cycle over both.
@@ -642,11 +662,10 @@ victim choice from its lookup until the Upgrade is offered, like the drain's pin
 whose thread mask names the thread and whose line matches clears both. The hold is
 granted at the LR unless ``prb_busy_*`` names the line, and lasts 64 cycles or until
 the thread's SC answers. While a probe waits for a held line, only the holder's SC may
-lock it. The reservation that the engine reads is masked by the clears of
-its own cycle. The drain notifies in the cycle after its last write grant, when its pin
-no longer keeps an SC off the way, so an SC deciding in that cycle must already see the
-clear. The hold seen by the probe engine is not masked and can outlast its clear by one
-cycle.
+lock it. The reservation that the engine reads is masked by the clears of its own cycle.
+The drain notifies in the cycle after its last write grant, when its pin no longer keeps
+an SC off the way, so an SC deciding in that cycle must already see the clear. The hold
+seen by the probe engine is not masked and can outlast its clear by one cycle.
 
 The LSQ marks an atomic's SQ entry answered when its late answer passes. From then on
 the entry no longer holds younger loads with order replays, and its commit may be
