@@ -20,7 +20,7 @@ Unit         Size
 lw_mshr      4 MSHRs, 2 targets, 2 fill buffers, 2 write-back entries, 4 LQ entries per
              thread, ``PA_W`` 12, 4-bit ROB ids
 lw_lsq       4 LQ and 4 SQ entries per thread, ``PA_W`` 8, 5-bit ROB ids
-lw_csb       4 entries, at most 3 per thread, ``PA_W`` 8, 2 sets
+lw_csb       4 entries, at most 3 lines per thread, ``PA_W`` 8, 2 sets
 lw_load_pipe 4 LQ entries per thread, ``PA_W`` 12, 4 sets, 4-bit ROB ids
 ============ ==========================================================================
 
@@ -70,15 +70,11 @@ proof listed as a known issue is reported as KNOWN, and the target still passes.
 
 The times below are wall times from one run of ``taskset -c 6,7 make formal``, so two
 proofs ran at a time on two cores, while the other six cores of the 8-core machine carried
-other work (load average between 2 and 4). The whole target took 6 minutes 55 seconds, and
-no proof took more than 100 s. The four prefetch proofs took 255 s together. The last run
-before them took 4 minutes 56 seconds with a load average between 1 and 4, and the ten
-proofs that both runs share took 579 s together there against 551 s here.
-
-Those runs built ``mshr_bound`` at 2 MSHRs, where it took 49 s. At 4 MSHRs it took 115 s
-of its 300 s limit in one run of ``taskset -c 0,1 make formal PROOFS=mshr_bound``, alone
-on two cores while other work loaded the machine (load average between 5 and 8), and its
-row gives that time. The whole target has not been run again at this size.
+other work (load average between 2 and 4). The whole target took 6 minutes 55 seconds.
+That run built ``mshr_bound`` with 2 MSHRs. The time in its row is from one run of
+``taskset -c 0,1 make formal PROOFS=mshr_bound`` at the present size, alone on two cores
+while other work loaded the machine (load average between 5 and 8). The whole target has
+not been run with ``mshr_bound`` at 4 MSHRs.
 
 ================ ============ ============================================= ================= ===== ====== ========
 Proof            Unit         Property                                      Engine            Depth Result Two-core
@@ -111,26 +107,25 @@ pipe_latency     lw_load_pipe response exactly 4 cycles after issue unless  k-in
                               flushed                                       smtbmc Yices
 ================ ============ ============================================= ================= ===== ====== ========
 
-The depths are those reached before the atomics unit was connected, when each run stayed
-well inside 5 minutes. Yices was 5 to 10 times slower than Bitwuzla on these models, and
-``abc pdr`` on an early version of ``mshr_unique`` had not closed after 5 minutes.
+Each depth was chosen as one that its proof reached well inside 5 minutes, before the
+atomics unit was connected, and none has been raised since. Yices was 5 to 10 times slower than Bitwuzla on these models.
+``abc pdr`` was tried only on an early form of ``mshr_unique``, which it did not close
+within 5 minutes.
 
-``mshr_bound`` used to run ``smtbmc`` with Bitwuzla, which on two cores beside the other
-proofs did not finish within its 300 s limit. The runs in this paragraph were at 2 MSHRs.
-Pinned to one core while sby ran ``mshr_target`` again and again on the second, the abc
-version took 51 s through ``run_formal.py prove --jobs 1 --only mshr_bound``, and the
-Bitwuzla version run by sby without a limit took 371 s. On the bit-level model at depth
-14, each run on one core with another such run on the second core, ``bmc3`` took 32 s with
-Glucose, 86 s with Satoko, 98 s with its default solver and 191 s with CaDiCaL
-(``yosys-abc`` on the model that sby wrote).
+``mshr_bound`` runs ``abc bmc3 -g`` because ``smtbmc`` with Bitwuzla did not finish it
+within the 300 s limit on two cores beside the other proofs. The engines were compared with
+``mshr_bound`` built with 2 MSHRs, one core each. The Bitwuzla version took 371 s without a
+limit, and ``bmc3`` on the bit-level model took 32 s with Glucose, 86 s with Satoko, 98 s
+with its default solver and 191 s with CaDiCaL. They have not been compared at 4 MSHRs.
 
-We then tried the same engine and script on the other seven bounded proofs, with their
-depths, assertions and assumptions unchanged. Each version was run by sby without a limit,
-pinned to one core (``taskset -c 4 sby -f``), while another proof ran on the second core.
-Where Glucose fell short, ``bmc3`` with its default solver (``bmc3 -F <depth> -v``) and
-with Satoko (``-s``) was run by ``yosys-abc`` on the model that sby had written, and stopped
-at two thirds of the Bitwuzla time, because a slower solve could not give a run 1.5 times
-as fast. A proof was moved only where the whole run became at least 1.5 times faster.
+A bounded proof runs ``bmc3`` only where that made the whole run at least 1.5 times faster
+than Bitwuzla, with depths, assertions and assumptions unchanged. The table gives the
+comparison for the other seven bounded proofs, each run by sby without a limit, pinned to
+one core (``taskset -c 4 sby -f``), while another proof ran on the second core. Where
+Glucose fell short, ``bmc3`` with its default solver (``bmc3 -F <depth> -v``) and with
+Satoko (``-s``) was run by ``yosys-abc`` on the model that sby had written, and stopped at
+two thirds of the Bitwuzla time, because a slower solve could not give a run 1.5 times as
+fast.
 
 ================ ========== ========== ==================================================
 Proof            Bitwuzla   bmc3 -g    Outcome
@@ -212,8 +207,8 @@ whose thread holds fewer than the effective floor, counting an allocation on pip
 same cycle. The effective floor is ``MSHR_FLOOR`` clamped to 8 and to ``MSHRS/2``, because
 two threads cannot both be given more than half. At 4 MSHRs the floor is therefore at most
 2. ``mshr_floor_store`` checks the same for ``sm_req``. The wrapper clamps the floor at the
-width of the input. It used to clamp it at the width of the MSHR count, so at 4 MSHRs a
-floor of 8 or more counted as 0, and for those values the floor proofs checked nothing.
+width of the input, so a floor of 8 or more is clamped like any other and does not wrap to
+a small value at 4 MSHRs.
 
 Prefetch requests
 ~~~~~~~~~~~~~~~~~
@@ -391,11 +386,9 @@ Deliberate test bugs
 under ``build/formal/mutants/`` and runs the named proof, which must fail. These are
 deliberate test bugs and never enter the product. The results and times below are from
 one run of ``taskset -c 4,5 make formal-mutants``, two at a time, with the engines of the
-results table. The two LSQ entries were written again after the forwarding search became a parallel search by slot, because
-their old patterns no longer matched the RTL. ``mshr_floor_store`` has no entry, because
-it failed on the RTL it was first run on (see below). A first bug planted for
-``mshr_floor`` (no reserve kept for the other thread) was not caught, and the reason is
-given under the last heading.
+results table. ``mshr_floor_store`` has no entry (see below). A bug that keeps no reserve
+for the other thread is not caught by ``mshr_floor`` at 4 MSHRs, and is not in the list
+(see Not covered).
 
 ========================== ============== =========================================== ============
 Mutant                     Proof          Change                                      Result
@@ -419,16 +412,15 @@ mshr_pf_refusal_opens      mshr_floor_pf  a refused prefetch opens its thread's 
                                           fair-share window
 ========================== ============== =========================================== ============
 
-The whole target took 1 minute 36 seconds. The three ``mshr_bound`` entries were run
-again at 4 MSHRs, one at a time and not pinned, by ``make formal-mutants`` with
-``MUTANTS`` naming them, and their times are from that run. The whole target has not been
-run again at this size. For each entry caught by an abc proof the replay of the abc
-counterexample through ``smtbmc`` reported a failed assertion and wrote a trace
-(``engine_0/trace.vcd`` in the run folder). The wait bound failed for
+The whole target took 1 minute 36 seconds, with ``mshr_bound`` built with 2 MSHRs. The
+times of the three ``mshr_bound`` entries are from one run at 4 MSHRs, one at a time and
+not pinned, by ``make formal-mutants`` with ``MUTANTS`` naming them. The whole target has
+not been run with ``mshr_bound`` at 4 MSHRs. For each entry caught by an abc proof the
+replay of the abc counterexample through ``smtbmc`` reported a failed assertion and wrote
+a trace (``engine_0/trace.vcd`` in the run folder). The wait bound failed for
 ``mshr_answer_after_install`` (step 11) and ``mshr_answer_fb0_only`` (step 12), the
 freed-slot check for ``mshr_flush_kept`` (step 3), and the load floor check for
-``mshr_floor_unclamped`` (step 3). The ``mshr_bound`` entries failed at the same steps at
-2 and at 4 MSHRs.
+``mshr_floor_unclamped`` (step 3).
 
 The last four entries came with the prefetch proofs and were run by themselves, two at a
 time on two cores, with the times above. The abc replay reported the reserve check of a
@@ -437,41 +429,17 @@ grant failing at step 2 for ``mshr_pf_reserve_ignored``, the window check at ste
 ``mshr_floor_counts_prefetch``. ``mshr_pf_dup_line`` failed the unique-line assertion at
 step 2. No entry plants a fault for ``mshr_target_pf`` or ``mshr_pf_cover``.
 
-Because ``mshr_floor_store`` has no entry, its abc version was also run once on a scratch
-copy of the RTL in which a store miss may no longer take a held slot (the fix described
-under the next heading, taken out). The store floor
-assertion failed at step 5, as it did on the original RTL, and a trace was written. This
+The abc version of ``mshr_floor_store`` was run once on a scratch copy of the RTL in which
+an Upgrade store miss may not take an MSHR slot whose fill buffer still holds a
+reservation. The store floor assertion failed at step 5, and a trace was written. This
 bug is not in ``dv/formal/mutants.txt``, so ``make formal-mutants`` does not run it.
-
-Failures
---------
-
-``mshr_bound`` failed at step 12 once ``late_hold`` was free. The answer rotation moved
-only when an answer was given, so a fill buffer that became ready during a hold took the
-held choice's turn and one hold cost two cycles. After a held cycle the choice now starts
-at the fill buffer chosen in that cycle, and the proof passes.
-
-``mshr_floor_store`` first failed at step 5 with the floor at 1. Thread 0 held three
-MSHRs, which the cap allows while thread 1 holds one. Thread 1's Upgrade was then granted,
-so its MSHR went idle, but its fill buffer still showed the way in that MSHR's slot
-(``slot_hold``) until the install and the store-target write were done. Thread 1 then held
-no MSHR and offered an Upgrade store miss. The only free MSHR was the held slot, which an
-Upgrade could not take, so ``sm_req_ready`` stayed low and the thread was refused below its
-floor. An Upgrade may now take a held slot, and the proof passes.
-
-The bound checker, with the same rule at the default sizes, first failed in
-``corr_two_thread``. The late answer went to the lowest-numbered fill buffer with a ready
-target, and while a finished fill in buffer 2 waited, new fills in buffers 0 and 1 kept
-taking the late port, so a target waited 33 cycles after its fill against a bound of 32.
-The choice now starts at the buffer after the one answered last.
 
 Not covered
 -----------
 
 * Bounded proofs say nothing beyond their depth. At depth 12 ``mshr_target`` just reaches
   a full miss with its GrantAck, and at depth 8 ``csb_value`` just reaches the write stage
-  of a line that is not the thread's newest. The depths were not raised after the atomics
-  unit was connected.
+  of a line that is not the thread's newest.
 * Liveness is not proven. A CSB byte or an L2 grant may wait forever under the free
   environment, and a free ``late_hold`` may hold the late port in every cycle. An MSHR
   target is bounded only from its completed fill, only to depth 14 and only at 2 fill
@@ -496,3 +464,7 @@ Not covered
   No cover property shows that an atomic reaches its commit within the depth.
 * The atomics unit itself has no proof. Its contract is assumed by the MSHR, CSB and LSQ
   wrappers and asserted by ``lw_amo_checker`` in simulation.
+* No proof checks the MSHR claim, the CSB line cap and share window, or the order in which
+  the SQ hands committed stores to the CSB. At the proof sizes the claim's span of 16 ROB
+  ids is cut to 0 by the narrower ids, so every younger load counts as far behind the
+  claimant.
