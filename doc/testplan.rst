@@ -1481,12 +1481,6 @@ random_pf1 to random_pf4     the traffic of ``random_s1`` to ``random_s4`` with 
 Each of the tests above was run once on a copy of the bench with one of its own checks
 inverted or its expected value changed, and failed at that check. The copy is not kept.
 
-``pf_merge_install`` first failed at the offset where the load's S3 falls three cycles
-after the last beat of the prefetch's grant. The load was answered data from the fill
-buffer after the install, and the useful counter did not rise, although it was the first
-use of the prefetched line. A fill buffer read after the install now counts as a use of
-the installed way, and the test passes at every offset.
-
 The random tests train the prefetcher little, because their addresses are drawn at random
 from a few lines per page. On their listed seeds they sent between 0 and 10 prefetches in
 all and none was useful, so they judge the block's rules with the prefetcher on more than
