@@ -138,8 +138,8 @@ thread whose bit is set flags each load to that line whose address is recorded (
 or DONE) and that has an older load that is not performed. The LQ applies a notification
 in the cycle it arrives and again in the next cycle, and in both cycles it also matches
 the loads in S2 of either pipe (``pipe_addr_*_s2``), so that a load that read the tags
-just before the change is caught. A flagged load is reported once on the order violation port and
-its commit is refused.
+just before the change is caught. A flagged load is reported once on the order
+violation port and its commit is refused.
 
 Commit order
 ------------
