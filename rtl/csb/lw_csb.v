@@ -112,7 +112,7 @@ module lw_csb #(
   localparam [HOLD_W-1:0] OPEN_HOLD = 3'd4;  // idle cycles before a thread's newest entry may drain
   localparam LIFE_W = 5;
   localparam [LIFE_W-1:0] OPEN_LIFE = 5'd16;  // cycles as the newest entry before it may drain
-  localparam SHARE = CSB_ENTRIES - CSB_THREAD_MAX;  // entries kept for the other thread
+  localparam SHARE = CSB_ENTRIES - CSB_THREAD_MAX;  // the other thread's share
   localparam [6:0] SHARE_WINDOW = 7'd64;
 
   integer                                 bit_i;
@@ -270,7 +270,7 @@ module lw_csb #(
   // thread waits for an entry below its share. Its extra entries wait for closed entries,
   // which free in drain time, so the other thread then finds an entry free. The window closes
   // when the waiting thread takes an entry, or SHARE_WINDOW cycles after its last refusal,
-  // because a store hand-off held on the capped thread would otherwise never end it.
+  // so the window does not rest on the waiting thread being offered again.
   assign refused_recent = {refused_age_t1 != 7'd0, refused_age_t0 != 7'd0};
   assign refused_now[0] = cmt_valid && !cmt_ready && !cmt_thread && ({{(32 - CNT_W) {1'b0}}, cnt_t0} < SHARE);
   assign refused_now[1] = cmt_valid && !cmt_ready && cmt_thread && ({{(32 - CNT_W) {1'b0}}, cnt_t1} < SHARE);

@@ -93,7 +93,7 @@ module lw_lq #(
   localparam LQ_IDLE = 2'd0;  // not issued, or replayed
   localparam LQ_ISSUED = 2'd1;  // address recorded, value to come
   localparam LQ_FAULT = 2'd2;  // exception, no address
-  localparam LQ_DONE = 2'd3;  // performed
+  localparam LQ_DONE = 2'd3;  // performed with a value
 
   // POINTER ARITHMETIC
   function [LQ_PTR_W-1:0] ptr_add;

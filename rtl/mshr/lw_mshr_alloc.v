@@ -196,11 +196,11 @@ module lw_mshr_alloc #(
   end
 
   // OLDEST REFUSED LOAD
-  // The oldest load refused by the policy claims the thread's next MSHR, so that a load the core
-  // reissues rarely is not passed by its younger loads until commit stalls. Loads well behind it
-  // and the thread's prefetches wait while the claim stands. Loads just behind it do not, because
-  // an MSHR kept idle until the claimant comes back costs more refill than the claim wins. The
-  // claim lapses when its load is not refused again within CLAIM_HOLD cycles.
+  // The oldest load refused by the policy claims the thread's last MSHR, so that a load the core
+  // reissues late is not passed by its younger loads until commit stalls. Loads more than
+  // CLAIM_SPAN ids behind it and the thread's prefetches wait while the claim stands. Closer loads
+  // do not, because an MSHR kept idle until the claimant comes back costs more refill than the
+  // claim wins. The claim lapses when its load is not refused again within CLAIM_HOLD cycles.
   reg  [ 2*ROB_W-1:0] claim_rob;
   reg  [         9:0] claim_age;
   reg  [         1:0] claim_refused;  // per pipe
