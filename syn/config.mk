@@ -23,8 +23,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 # The rows are kept at 48% so that hold padding finds room near its ends. Under port
 # delays from the ideal clock edge some 16,000 ends needed padding at 55% utilization.
-# Under the earlier port clock the sign-off layouts padded some 47,000 ends at 48%. No
-# layout has run with port delays from the reference pin.
+# Under the earlier port clock the sign-off layouts padded some 47,000 ends at 48%, and
+# under the reference pin release 1.0 padded 45,056 in clock tree synthesis.
 export CORE_UTILIZATION ?= 48
 export PLACE_DENSITY    ?= 0.58
 export MACRO_PLACE_HALO  = 2 2

@@ -18,10 +18,11 @@ if {[llength $port_reference] == 0} {
 
 # The offsets cover the core's and the L2's flops anywhere in the tree. The late offset
 # must cover the latest insertion delay less the pin's arrival, and the early offset the
-# pin's arrival less the earliest insertion delay, at both corners. The last sign-off
-# layout spread 62.8 ps at WC and 34.1 ps at BC, and its arrival at this pin was not kept.
+# pin's arrival less the earliest insertion delay, at both corners. Sign-off attempt 4
+# spread 62.8 ps at WC and 34.1 ps at BC, and its arrival at this pin was not kept.
 # The pin is taken to be the earliest sink, and each offset is the larger corner's figure
-# plus 20 ps. The layout report fails when either offset no longer covers a corner.
+# plus 20 ps. Release 1.0 needed 24.7 ps of the late offset and 16.6 ps of the early one.
+# The layout report fails when either offset no longer covers a corner.
 set port_offset_late 82.8
 set port_offset_early 20.0
 
