@@ -160,7 +160,7 @@ GLS_DIR     ?= $(BUILD)/gls
 GLS_NETLIST ?= $(LAYOUT_RESULTS)/6_final.v
 GLS_THREADS ?= 2
 GLS_TESTS   ?= hit_latency two_loads_per_cycle miss_refill store_throughput_4lines probe_cross_acquire \
-  amo_all flush_inflight reset_mid_traffic
+  amo_all flush_inflight reset_mid_traffic pf_merge_install
 GLS_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
