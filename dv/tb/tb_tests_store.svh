@@ -340,6 +340,81 @@ task automatic rate_window(string name, tb_op stores[$], output int lo, output i
   hi = stores[RATE_LAST - 1].commit_cycle;
 endtask
 
+// SQ EXIT OVER THE WINDOW
+// Commits alone can run ahead of the store buffer by the SQ's depth, so the stores that left
+// thread 0's SQ are counted too. Its occupancy counter is read in every cycle of the run,
+// and a reading taken in cycle c is the occupancy of cycle c, the stores dispatched before
+// c that have not left. Less the stores still uncommitted at c, which the testbench knows,
+// it gives the committed stores still in the SQ.
+tb_csr_req sq_readings[$];
+bit sq_reading = 0;
+
+task automatic sq_readings_start();
+  sq_readings.delete();
+  sq_reading = 1;
+  fork
+    while (sq_reading) begin
+      if (csr.q.size() < 2) begin
+        tb_csr_req r;
+        r = new();
+        r.addr = LW_CSR_CNT_T0 + 8 * LW_CNT_SQ_OCC;
+        csr.q.push_back(r);
+        sq_readings.push_back(r);
+      end
+      @(negedge clk);
+    end
+  join_none
+endtask
+
+task automatic sq_readings_stop();
+  int start;
+  sq_reading = 0;
+  start = cyc;
+  while (csr.q.size() > 0 || csr.rd_wait != null) begin
+    @(negedge clk);
+    if (cyc - start > 2000) $fatal(1, "SQ occupancy readings not answered in 2000 cycles");
+  end
+endtask
+
+function automatic int committed_in_sq(string name, tb_op stores[$], tb_csr_req r);
+  int waiting;
+  waiting = 0;
+  foreach (stores[i]) if (stores[i].disp_cycle < r.taken_cycle && stores[i].commit_cycle >= r.taken_cycle) waiting++;
+  if (r.rdata < waiting)
+    $fatal(1, "%s: SQ occupancy %0d in cycle %0d, below the %0d uncommitted stores dispatched before it", name,
+           r.rdata, r.taken_cycle, waiting);
+  return int'(r.rdata) - waiting;
+endfunction
+
+// The window is cycles lo + 1 to hi. Its stores left the SQ between the readings taken in
+// cycles lo + 1 and hi + 1. Where a cycle has no reading, the nearest reading inside the
+// window is used instead, which can only undercount, and the shortfall of each end is
+// returned in early and late.
+task automatic sq_exit_window(string name, tb_op stores[$], int lo, int hi, output int left, output int early,
+                              output int late);
+  tb_csr_req first, last;
+  int commits;
+  foreach (sq_readings[i]) begin
+    if (!sq_readings[i].done) continue;
+    if (sq_readings[i].taken_cycle >= lo + 1 && (first == null || sq_readings[i].taken_cycle < first.taken_cycle))
+      first = sq_readings[i];
+    if (sq_readings[i].taken_cycle <= hi + 1 && (last == null || sq_readings[i].taken_cycle > last.taken_cycle))
+      last = sq_readings[i];
+  end
+  if (first == null || last == null || first.taken_cycle >= last.taken_cycle)
+    $fatal(1, "%s: no SQ occupancy readings around cycles %0d and %0d", name, lo + 1, hi + 1);
+  early = first.taken_cycle - (lo + 1);
+  late = hi + 1 - last.taken_cycle;
+  commits = 0;
+  foreach (stores[i]) if (stores[i].commit_cycle >= first.taken_cycle && stores[i].commit_cycle < last.taken_cycle) commits++;
+  left = commits - (committed_in_sq(name, stores, last) - committed_in_sq(name, stores, first));
+endtask
+
+function automatic string sq_exit_note(int early, int late);
+  if (early == 0 && late == 0) return "";
+  return $sformatf(" (SQ read %0d cycles late and %0d early)", early, late);
+endfunction
+
 // STORE THROUGHPUT
 // Stores stream through warm lines (lines = 0) or cycle over 4 or 12 lines held in M, alone
 // or beside two bank-disjoint hits per cycle. With sv39 set every access is translated and the
@@ -350,7 +425,7 @@ task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
   longint unsigned slines[$];
   longint unsigned lbase, sbase;
   tb_op stores[$];
-  int lo, hi, loads;
+  int lo, hi, loads, left, early, late;
   lbase = priv_base(0);
   sbase = priv_base(0) + (nlines == 0 ? 64'h2000 : 64'h1000);
   if (sv39) begin
@@ -381,6 +456,7 @@ task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
   core.data_log_thr.delete();
   core.data_log_pipe.delete();
   core.store_log_cycle.delete();
+  sq_readings_start();
   for (int i = 0; i < RATE_STORES; i++) begin
     tb_op op;
     longint unsigned sa;
@@ -395,16 +471,19 @@ task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
     stores.push_back(st(0, sa, 3, 64'h5A00_0000 + longint'(i)));
   end
   wait_core_idle("store rate");
+  sq_readings_stop();
   rate_window(name, stores, lo, hi);
+  sq_exit_window(name, stores, lo, hi, left, early, late);
   loads = 0;
   foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] > lo && core.data_log_cycle[i] <= hi) loads++;
   if (with_loads)
-    $display("%s: %0.3f loads/cycle and %0.3f stores/cycle over %0d cycles of committed stores %0d to %0d (target 2.0 and 1.0)",
-             name, real'(loads) / real'(hi - lo), real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), hi - lo,
-             RATE_FIRST, RATE_LAST);
+    $display("%s: %0.3f loads/cycle, %0.3f stores/cycle committed and %0.3f (%0d stores) left the SQ over %0d cycles of committed stores %0d to %0d (target 2.0 and 1.0)%s",
+             name, real'(loads) / real'(hi - lo), real'(RATE_LAST - RATE_FIRST) / real'(hi - lo),
+             real'(left) / real'(hi - lo), left, hi - lo, RATE_FIRST, RATE_LAST, sq_exit_note(early, late));
   else
-    $display("%s: %0.3f stores/cycle over %0d cycles of committed stores %0d to %0d (target 1.0)", name,
-             real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), hi - lo, RATE_FIRST, RATE_LAST);
+    $display("%s: %0.3f stores/cycle committed and %0.3f (%0d stores) left the SQ over %0d cycles of committed stores %0d to %0d (target 1.0)%s",
+             name, real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), real'(left) / real'(hi - lo), left, hi - lo, RATE_FIRST,
+             RATE_LAST, sq_exit_note(early, late));
   core.keep_data_log = 0;
   core.burst = 0;
   core.oldest_first = 0;
@@ -418,6 +497,8 @@ task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
            RATE_LAST - RATE_FIRST, hi - lo);
   if (!with_loads && RATE_LAST - RATE_FIRST < hi - lo)
     $fatal(1, "%s: %0d stores in %0d cycles, below one store per cycle", name, RATE_LAST - RATE_FIRST, hi - lo);
+  if (left < hi - lo)
+    $fatal(1, "%s: %0d stores left the SQ in %0d cycles, below one store per cycle", name, left, hi - lo);
 endtask
 
 // Thread 0 stores 8-byte words to 12 lines held in M in sets 1, 4, 7 and so on to 34, each
@@ -430,7 +511,7 @@ task automatic t_store_rate_words_loads(string name);
   longint unsigned slines[$];
   tb_op stores[$];
   int sets[4] = '{2, 7, 12, 17};
-  int lo, hi, loads, other;
+  int lo, hi, loads, other, left, early, late;
   for (int i = 0; i < 4; i++) lines.push_back(priv_base(1) + longint'(sets[i]) * 64);
   warm_lines(1, lines);
   for (int i = 0; i < 12; i++) slines.push_back(priv_base(0) + 64'h10_0040 + longint'(i) * 64'hC0);
@@ -450,10 +531,13 @@ task automatic t_store_rate_words_loads(string name);
       op = ld(1, lines[i % 4] + longint'(bank) * 8, 3);
       op.pipe_pref = p;
     end
+  sq_readings_start();
   for (int i = 0; i < RATE_STORES; i++)
     stores.push_back(st(0, slines[i % 12] + longint'(i / 12 % 8) * 8, 3, 64'h5A00_0000 + longint'(i)));
   wait_core_idle("store rate beside the other thread's loads");
+  sq_readings_stop();
   rate_window(name, stores, lo, hi);
+  sq_exit_window(name, stores, lo, hi, left, early, late);
 
   // the loads must have run through the whole window
   loads = 0;
@@ -465,9 +549,9 @@ task automatic t_store_rate_words_loads(string name);
     end
   if (core.data_log_cycle.size() == 0 || core.data_log_cycle[core.data_log_cycle.size() - 1] <= hi)
     $fatal(1, "%s: the loads ended before the 4,800th store committed", name);
-  $display("%s: %0.3f stores/cycle of thread 0 and %0.3f loads/cycle of thread 1 over %0d cycles of committed stores %0d to %0d (target 1.0 and 2.0)",
-           name, real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), real'(loads) / real'(hi - lo), hi - lo, RATE_FIRST,
-           RATE_LAST);
+  $display("%s: %0.3f stores/cycle of thread 0 committed and %0.3f (%0d stores) left the SQ, %0.3f loads/cycle of thread 1 over %0d cycles of committed stores %0d to %0d (target 1.0 and 2.0)%s",
+           name, real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), real'(left) / real'(hi - lo), left,
+           real'(loads) / real'(hi - lo), hi - lo, RATE_FIRST, RATE_LAST, sq_exit_note(early, late));
   core.keep_data_log = 0;
   core.burst = 0;
   core.oldest_first = 0;
@@ -476,6 +560,8 @@ task automatic t_store_rate_words_loads(string name);
   if (loads < 2 * (hi - lo) || RATE_LAST - RATE_FIRST < hi - lo)
     $fatal(1, "%s: %0d stores and %0d loads in %0d cycles, below one store and two loads per cycle", name,
            RATE_LAST - RATE_FIRST, loads, hi - lo);
+  if (left < hi - lo)
+    $fatal(1, "%s: %0d stores left the SQ in %0d cycles, below one store per cycle", name, left, hi - lo);
 endtask
 
 // SECONDARY MISS AT THE LAST GRANT BEAT
