@@ -18,6 +18,15 @@ class tb_pend;
   int csb_bytes;       // bytes committed by the thread and not known to be written
 endclass
 
+class tb_report_wait;
+  bit thr;
+  longint unsigned line;
+  int read_at;
+  int last_open;
+  int deadline;
+  string what;
+endclass
+
 class tb_squashed;
   bit thr;
   bit is_ld;
@@ -127,6 +136,7 @@ class tb_core;
   int last_ordv_rob[2];
   int hazard_marks[2];       // loads the ordering rule required to be reported
   int hazard_reports[2];     // reports that named such a load
+  tb_report_wait report_waits[$];  // reports waiting for a line event
   tb_op rep_op[$];           // recent reports not yet explained
   longint unsigned rep_line[$];
   int rep_value[$];
@@ -319,6 +329,7 @@ class tb_core;
   // OBSERVE ONE CYCLE
   function void observe();
     check_hazards();
+    settle_reports(0);
     for (int p = 0; p < 2; p++) check_load_rsp(p);
     check_store_rsp();
     check_late();
@@ -399,6 +410,8 @@ class tb_core;
       op.first_cause = cause;
     end
     check_kind(r, kind, cause, 1);
+    if (op.addr_issue < 0 && kind != LW_RSP_EXC && !(kind == LW_RSP_REPLAY && cause == LW_RPL_TLB_MISS))
+      op.addr_issue = r.issue_cycle;
     if (cov_on) cov_push(CE_LOAD, op, fwd_outcome(r, kind, cause), kind, cause, r.issue_cycle);
     case (kind)
       LW_RSP_DATA: begin
@@ -501,6 +514,7 @@ class tb_core;
     op.value = data;
     op.value_cycle = cycle;
     op.value_issue = tl;
+    op.older_open = older_without_value(op);
     last_progress = cycle;
     if (m.exact(op.thr, op.pa, op.nbytes())) begin
       expv = m.load_value(op, robq[op.thr]);
@@ -660,6 +674,7 @@ class tb_core;
           if (why != "") fail($sformatf("%s succeeded, %s", opname(op), why));
           for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = op.data[i*8 +: 8];
           m.atomic_written(op.thr, op.pa, op.last_issue, cycle);
+          void'(m.line_event(op.pa >> 6, 1 - op.thr, EV_ATOMIC, op.last_issue, cycle));
           note_atomic_write(op);
         end else sc_fails[op.thr]++;
         m.resv_clear(op.thr);
@@ -682,6 +697,7 @@ class tb_core;
         endcase
         for (int i = 0; i < n; i++) m.mem[op.pa + longint'(i)] = nv[i*8 +: 8];
         m.atomic_written(op.thr, op.pa, op.last_issue, cycle);
+        void'(m.line_event(op.pa >> 6, 1 - op.thr, EV_ATOMIC, op.last_issue, cycle));
         note_atomic_write(op);
       end
     endcase
@@ -796,6 +812,203 @@ class tb_core;
     return 0;
   endfunction
 
+  // REPORT CASES
+  function tb_op_q older_without_value(tb_op ld);
+    tb_op_q q;
+    for (int i = 0; i < robq[ld.thr].size(); i++) begin
+      tb_op o;
+      o = robq[ld.thr][i];
+      if (o == ld) break;
+      if (o.kind == K_LD && !o.has_value) q.push_back(o);
+    end
+    return q;
+  endfunction
+
+  function tb_pend live_pend(tb_op op, bit is_store);
+    if (is_store) begin
+      foreach (spend[i]) if (spend[i].op == op && spend[i].inc == op.inc && spend[i].squashed_at < 0) return spend[i];
+      return null;
+    end
+    for (int p = 0; p < 2; p++)
+      foreach (lpend[p][i]) if (!lpend[p][i].none && lpend[p][i].op == op && lpend[p][i].inc == op.inc && lpend[p][i].squashed_at < 0) return lpend[p][i];
+    return null;
+  endfunction
+
+  // First issue from which the load holds an address, or -1.
+  // An issue still in the pipe counts unless it must take an exception, because under Sv39 the
+  // model cannot tell whether it will replay tlb_miss.
+  function int load_addr_since(tb_op ld);
+    tb_pend r;
+    if (ld.excepted) return -1;
+    if (ld.addr_issue >= 0) return ld.addr_issue;
+    r = live_pend(ld, 0);
+    if (r != null && r.exp_exc < 0) return r.issue_cycle;
+    return -1;
+  endfunction
+
+  // Issue cycle of the store whose address reached the SQ, or -1.
+  function int store_addr_cycle(tb_op s);
+    tb_pend r;
+    if (s.kind != K_ST || s.excepted) return -1;
+    if (s.addr_done) return s.addr_cycle;
+    r = live_pend(s, 1);
+    if (r != null && r.exp_exc < 0) return r.issue_cycle;
+    return -1;
+  endfunction
+
+  // The specification does not give the stage at which each pipe compares addresses, so a
+  // store issued up to two cycles before the load's address counts as meeting it.
+  function bit store_load_case(tb_op ld, int since);
+    for (int i = 0; i < robq[ld.thr].size(); i++) begin
+      tb_op s;
+      int c;
+      s = robq[ld.thr][i];
+      if (s == ld) break;
+      c = store_addr_cycle(s);
+      if (c >= 0 && c >= since - 2 && overlap(s.pa, s.nbytes(), ld.pa, ld.nbytes())) return 1;
+    end
+    foreach (st_log[i])
+      if (st_log[i].thr == ld.thr && rob_older(st_log[i].rob, ld.rob) && st_log[i].cycle >= since - 2 &&
+          overlap(st_log[i].pa, st_log[i].n, ld.pa, ld.nbytes())) return 1;
+    return 0;
+  endfunction
+
+  // A load that read its line while an older load had not, and a line event that may fall
+  // between the two. Event windows are wide because the ports show evictions and the other
+  // thread's writes only after the fact.
+  function bit hazard_window(tb_op ld, output int read_at, output int last_open);
+    tb_op_q older;
+    tb_pend r;
+    longint unsigned line;
+    line = ld.pa >> 6;
+    r = live_pend(ld, 0);
+    if (ld.has_value) begin
+      read_at = ld.value_issue;
+      older = ld.older_open;
+    end else if (ld.wait_late && m.beat_last.exists(line) && m.beat_last[line] >= ld.value_issue) begin
+      read_at = ld.value_issue;
+      older = older_without_value(ld);
+    end else if (r != null && r.exp_exc < 0) begin
+      read_at = r.issue_cycle;
+      older = older_without_value(ld);
+    end else return 0;
+    if (older.size() == 0) return 0;
+    last_open = -1;
+    foreach (older[i]) begin
+      int e;
+      e = older[i].has_value ? older[i].value_cycle : cycle;
+      if (e > last_open) last_open = e;
+    end
+    return 1;
+  endfunction
+
+  function bit line_event_in(int t, longint unsigned line, int read_at, int last_open);
+    foreach (m.line_evs[i]) begin
+      tb_line_ev e;
+      e = m.line_evs[i];
+      if (e.thr >= 0 && e.thr != t) continue;
+      if (e.kind == EV_REFILL ? (e.line % L1_SETS) != (line % L1_SETS) : e.line != line) continue;
+      if (e.from <= last_open && (e.to < 0 || e.to >= read_at)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit hazard_case(tb_op ld, output bit later, output int read_at, output int last_open);
+    longint unsigned line;
+    later = 0;
+    line = ld.pa >> 6;
+    if (!hazard_window(ld, read_at, last_open)) return 0;
+    later = 1;
+    if (line_event_in(ld.thr, line, read_at, last_open)) return 1;
+
+    // A committed store of the other thread is written at a time the ports do not show.
+    if (m.undrained.exists((line << 1) | longint'(1 - ld.thr))) return 1;
+    foreach (windows[i])
+      if (windows[i].line == line && windows[i].op.thr != ld.thr && windows[i].done < 0 &&
+          windows[i].op.writes_memory()) return 1;
+    return 0;
+  endfunction
+
+  function string load_state(tb_op ld);
+    string s;
+    s = $sformatf("T%0d rob %0d lq %0d pa %h size %0d, %0d issues (first cycle %0d, last %0d), address from issue %0d, last response kind %0d cause %0d in cycle %0d",
+                  ld.thr, ld.rob, ld.lq, ld.pa, ld.nbytes(), ld.issues, ld.first_issue, ld.last_issue, ld.addr_issue,
+                  ld.rsp_kind, ld.rsp_cause, ld.rsp_cycle);
+    if (ld.excepted) s = {s, $sformatf(", answered with exception %0d", ld.exc_cause)};
+    if (ld.has_value) s = {s, $sformatf(", value in cycle %0d from issue %0d, %0d older loads then without one", ld.value_cycle, ld.value_issue, ld.older_open.size())};
+    if (ld.wait_late) s = {s, ", waiting for its late answer"};
+    if (ld.in_pipe) s = {s, ", in the pipe"};
+    return s;
+  endfunction
+
+  // Older stores of the thread that overlap the load, for the failure message.
+  function string overlapping_stores(tb_op ld);
+    string s;
+    s = "";
+    for (int i = 0; i < robq[ld.thr].size(); i++) begin
+      tb_op o;
+      o = robq[ld.thr][i];
+      if (o == ld) break;
+      if (!o.writes_memory() || !overlap(o.pa, o.nbytes(), ld.pa, ld.nbytes())) continue;
+      s = {s, $sformatf("; older %s pa %h issued cycle %0d, address %s", opname(o), o.pa, o.last_issue,
+                        o.addr_done ? $sformatf("known from issue %0d", o.addr_cycle) : o.excepted ? "excepted" : "not known")};
+    end
+    foreach (st_log[i])
+      if (st_log[i].thr == ld.thr && rob_older(st_log[i].rob, ld.rob) && overlap(st_log[i].pa, st_log[i].n, ld.pa, ld.nbytes()))
+        s = {s, $sformatf("; logged store rob %0d pa %h issued cycle %0d", st_log[i].rob, st_log[i].pa, st_log[i].cycle)};
+    return s == "" ? "; no older overlapping store" : s;
+  endfunction
+
+  function string line_events(tb_op ld);
+    return line_events_of(ld.pa >> 6);
+  endfunction
+
+  function string line_events_of(longint unsigned line);
+    string s;
+    s = "";
+    foreach (m.line_evs[i])
+      if (m.line_evs[i].line == line || (m.line_evs[i].kind == EV_REFILL && (m.line_evs[i].line % L1_SETS) == (line % L1_SETS)))
+        s = {s, $sformatf("; event kind %0d line %h thread %0d cycles %0d to %0d", m.line_evs[i].kind, m.line_evs[i].line << 6,
+                          m.line_evs[i].thr, m.line_evs[i].from, m.line_evs[i].to)};
+    return s;
+  endfunction
+
+  // A report is a store-load violation or an ordering hazard, and nothing else.
+  function void report_case(tb_op ld);
+    int since, read_at, last_open;
+    bit later;
+    tb_report_wait w;
+    if (ld.must_report) return;
+    since = load_addr_since(ld);
+    if (since < 0)
+      fail($sformatf("order violation for a load that holds no address: %s", load_state(ld)));
+    if (store_load_case(ld, since) || hazard_case(ld, later, read_at, last_open)) return;
+    if (!later)
+      fail($sformatf("order violation for %s fits neither a store-load violation nor an ordering hazard%s%s",
+                     load_state(ld), overlapping_stores(ld), line_events(ld)));
+
+    // The block may choose a victim before its refill's acquire reaches the channel.
+    w = new();
+    w.thr = ld.thr;
+    w.line = ld.pa >> 6;
+    w.read_at = read_at;
+    w.last_open = last_open;
+    w.deadline = cycle + REPORT_WAIT;
+    w.what = {load_state(ld), overlapping_stores(ld)};
+    report_waits.push_back(w);
+  endfunction
+
+  function void settle_reports(bit final_check);
+    for (int i = report_waits.size() - 1; i >= 0; i--) begin
+      tb_report_wait w;
+      w = report_waits[i];
+      if (line_event_in(w.thr, w.line, w.read_at, w.last_open)) report_waits.delete(i);
+      else if (final_check || cycle > w.deadline)
+        fail($sformatf("order violation for %s fits neither a store-load violation nor an ordering hazard within %0d cycles%s",
+                       w.what, REPORT_WAIT, line_events_of(w.line)));
+    end
+  endfunction
+
   function void check_ordv();
     int t, rb;
     tb_op op;
@@ -828,6 +1041,7 @@ class tb_core;
     end
     ordv_count[t]++;
     last_ordv_rob[t] = rb;
+    report_case(op);
     if (strict_ordv && !justified(op)) fail($sformatf("order violation for %s with no overlapping older store resolved after it", opname(op)));
     if (!freq_v[t] || rob_older(rb, freq_rob[t])) begin
       freq_v[t] = 1;

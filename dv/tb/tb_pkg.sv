@@ -127,7 +127,9 @@ class tb_op;
   bit must_report;     // an ordering hazard requires a report before commit
   string hazard_why;
   int first_issue, last_issue, issues;
+  int addr_issue;      // first issue answered past translation
   int value_issue;
+  tb_op older_open[$]; // older loads of the thread without a value when this one got its own
   int hold_until;
   bit want_issue;
   int want_pipe = -1;
@@ -156,6 +158,7 @@ class tb_op;
     has_value = 0; value = 0; value_cycle = -1; wait_late = 0; stale = 0; reported = 0;
     must_report = 0; hazard_why = "";
     first_issue = -1; last_issue = -1; issues = 0; value_issue = -1; hold_until = 0;
+    addr_issue = -1; older_open.delete();
     want_issue = 0; rsp_kind = -1; rsp_cause = -1; rsp_cycle = -1; rsp_count = 0;
     disp_cycle = -1; commit_cycle = -1; atomic_issued = 0; atomic_done = 0; replays = 0;
     atomic_taken = 0;
@@ -189,6 +192,8 @@ class tb_op;
     return kind != K_LD && kind != K_LR;
   endfunction
 endclass
+
+typedef tb_op tb_op_q[$];
 
 // COVERAGE EVENTS
 typedef enum int {CE_LOAD, CE_STORE, CE_ATOMIC_ISSUE, CE_ATOMIC_DONE, CE_ORDV, CE_HAZARD} cov_kind_e;
@@ -242,6 +247,24 @@ typedef struct {
   int cycle;
 } clean_release_t;
 
+// LINE EVENTS
+// A window in which a line may have been taken away or written, kept to explain order reports.
+localparam int EV_PROBE    = 0;  // 0 to 2 as line_taken records them
+localparam int EV_EVICT    = 1;
+localparam int EV_OTHER_ST = 2;
+localparam int EV_REFILL   = 3;  // a refill into the line's set, which may evict it
+localparam int EV_ATOMIC   = 4;  // SC or AMO of the other thread written
+localparam int L1_SETS     = 64;
+localparam int REPORT_WAIT = 64;  // cycles a report may precede the event that explains it
+
+class tb_line_ev;
+  longint unsigned line;
+  int thr;    // thread whose loads are affected, -1 for both
+  int kind;
+  int from;
+  int to;     // -1 while open
+endclass
+
 // REFERENCE MODEL
 class tb_model;
   byte unsigned mem[longint unsigned];
@@ -286,6 +309,7 @@ class tb_model;
   longint unsigned drained_lines[$];  // lines known to be written, for coverage
   int first_undrained[longint unsigned];  // (line << 1) | thread, first commit not known to be written
   line_write_t written[$];
+  tb_line_ev line_evs[$];
 
   function new();
     for (int t = 0; t < 2; t++) begin
@@ -459,12 +483,23 @@ class tb_model;
     drained_lines.delete();
     first_undrained.delete();
     written.delete();
+    line_evs.delete();
     drained_at[0] = -1000;
     drained_at[1] = -1000;
   endfunction
 
+  function tb_line_ev line_event(longint unsigned line, int thr, int kind, int from, int to);
+    tb_line_ev e;
+    e = new();
+    e.line = line; e.thr = thr; e.kind = kind; e.from = from; e.to = to;
+    line_evs.push_back(e);
+    if (line_evs.size() > 4096) void'(line_evs.pop_front());
+    return e;
+  endfunction
+
   function void line_taken(longint unsigned line, int thr, int since, int now, int kind, string why);
     if (!hazard_check) return;
+    void'(line_event(line, thr, kind, since, now));
     hz_line.push_back(line);
     hz_thr.push_back(thr);
     hz_since.push_back(since);
@@ -593,6 +628,7 @@ class tb_acq;
   bit dataless;
   int first_beat_cycle;
   int last_beat_cycle;
+  tb_line_ev ev;
 endclass
 
 class tb_probe;
@@ -612,6 +648,7 @@ class tb_probe;
   int dir_at_send;
   bit acq_at_send;   // an acquire of the line accepted and not yet granted
   int hold_thr = -1; // thread whose LR answered less than 64 cycles before the probe
+  tb_line_ev ev;
 endclass
 
 // BEHAVIOURAL L2
@@ -959,6 +996,7 @@ class tb_l2;
       tb_probe p;
       p = prb_q.pop_front();
       p.sent_cycle = cycle;
+      p.ev = m.line_event(p.line, -1, EV_PROBE, cycle, -1);
       p.rel_sent = rel_pending.exists(p.line);
       p.dir_at_send = get_dir(p.line);
       p.acq_at_send = acq_waiting(p.line) != null;
@@ -1003,6 +1041,8 @@ class tb_l2;
     a.addr = s_acq_addr;
     a.line = line;
     a.accept_cycle = cycle;
+    // The victim may be chosen before the acquire is presented, so the window opens early.
+    if (s_acq_op != LW_ACQ_UPGRADE) a.ev = m.line_event(line, -1, EV_REFILL, cycle - REPORT_WAIT, -1);
     a.due = cycle + latency + (jitter > 0 ? rnd(jitter + 1) : 0);
     a.state = 0;
     acqs.push_back(a);
@@ -1048,6 +1088,7 @@ class tb_l2;
         a = ack_owed(line);
         if (a == null) protocol($sformatf("GrantAck for line %h with no grant finished", line << 6));
         if (a.source != s_rel_source) protocol($sformatf("GrantAck for line %h carries source %0d, the grant used %0d", line << 6, s_rel_source, a.source));
+        if (a != null && a.ev != null) a.ev.to = cycle;
         foreach (acqs[i]) if (acqs[i] == a) begin acqs.delete(i); break; end
       end
       default: ;
@@ -1089,6 +1130,7 @@ class tb_l2;
     if (held_in_m.exists(line)) held_in_m.delete(line);
     line_moved(line, 0);
     p.answer_op = op; p.answer_param = param; p.answer_cycle = cycle;
+    if (p.ev != null) p.ev.to = cycle;
     m.line_lost(line, p.sent_cycle, cycle, $sformatf("probe sent in cycle %0d and answered in cycle %0d", p.sent_cycle, cycle), SC_PROBE);
     if (dirty_known.exists(line)) dirty_known.delete(line);
     if (cov_on) cov_probes.push_back(p);

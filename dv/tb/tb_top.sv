@@ -1036,6 +1036,7 @@ module tb_top;
     if (!found) run_repairs_test(test_name, found);
     if (!found) run_test(test_name);
     if (pf_given) pf_report(test_name);
+    core.settle_reports(1);
     $display("PASS %s", test_name);
     $finish;
   end
