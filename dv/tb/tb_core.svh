@@ -938,6 +938,10 @@ class tb_core;
     if (ld.has_value) s = {s, $sformatf(", value in cycle %0d from issue %0d, %0d older loads then without one", ld.value_cycle, ld.value_issue, ld.older_open.size())};
     if (ld.wait_late) s = {s, ", waiting for its late answer"};
     if (ld.in_pipe) s = {s, ", in the pipe"};
+    s = {s, $sformatf(", %0d older loads without a value", older_without_value(ld).size())};
+    foreach (hist[i])
+      if (hist[i].thr == ld.thr && hist[i].is_ld && hist[i].rob == ld.rob && hist[i].lq == ld.lq)
+        s = {s, $sformatf(", an earlier load with this rob and lq flushed in cycle %0d", hist[i].cycle)};
     return s;
   endfunction
 
