@@ -572,9 +572,12 @@ def prove_sequential(folder, scope, nomatch):
     # PROOF
     # dprove proves that the output is never high from the zero state, with the reset free
     # in every cycle, so a changed reset value is judged. Only its line for a full proof is
-    # a pass. A counterexample, a bounded result or an undecided run is not.
+    # a pass. A counterexample, a bounded result or an undecided run is not. Its forward
+    # retiming is turned off (-r), because retimed registers no longer pair with their
+    # partners in the latch correspondence, which then leaves the store buffer's miter to
+    # fraiging for about 20 minutes instead of merging it whole in 30 seconds.
     command = (f"cd {shlex.quote(str(proof))} && "
-               f"yosys-abc -c 'read miter.aig; print_stats; dprove -v'")
+               f"yosys-abc -c 'read miter.aig; print_stats; dprove -v -r'")
     state = runner.shell(command, proof / "abc.log", PROOF_TIMEOUT)
     if state == "timeout":
         return "not proved equivalent (time-out)"
