@@ -68,40 +68,37 @@ bounded proof covers the stated number of steps from reset. ``mshr_pf_cover`` ru
 cover mode with Bitwuzla and passes only when every cover is reached within its depth. A
 proof listed as a known issue is reported as KNOWN, and the target still passes.
 
-The times below are wall times from one run of ``taskset -c 6,7 make formal``, so two
-proofs ran at a time on two cores, while the other six cores of the 8-core machine carried
-other work (load average between 2 and 4). The whole target took 6 minutes 55 seconds.
-That run built ``mshr_bound`` with 2 MSHRs. The time in its row is from one run of
-``taskset -c 0,1 make formal PROOFS=mshr_bound`` at the present size, alone on two cores
-while other work loaded the machine (load average between 5 and 8). The whole target has
-not been run with ``mshr_bound`` at 4 MSHRs.
+The times below are wall times from the ``make formal`` of one ``taskset -c 0,1 bash
+.ci/run``, so two proofs ran at a time on two cores, while the other six cores of the
+8-core machine were nearly idle. The whole target took 4 minutes 34 seconds, with
+``mshr_bound`` at 4 MSHRs.
 
 ================ ============ ============================================= ================= ===== ====== ========
 Proof            Unit         Property                                      Engine            Depth Result Two-core
                                                                                                            time
 ================ ============ ============================================= ================= ===== ====== ========
-mshr_unique      lw_mshr      no two valid MSHRs hold one line              smtbmc Bitwuzla   24    pass   79 s
-mshr_target      lw_mshr      each merged target is answered at most once,  smtbmc Bitwuzla   12    pass   100 s
+mshr_unique      lw_mshr      no two valid MSHRs hold one line              smtbmc Bitwuzla   24    pass   45 s
+mshr_target      lw_mshr      each merged target is answered at most once,  smtbmc Bitwuzla   12    pass   45 s
                               and never left unanswered at its GrantAck
-mshr_bound       lw_mshr      a target is answered within 4 cycles of its   abc bmc3 -g       14    pass   115 s
+mshr_bound       lw_mshr      a target is answered within 4 cycles of its   abc bmc3 -g       14    pass   105 s
                               completed fill, plus one per atomic hold, and
                               a flush that cancels it frees its slot at the
                               same edge
-mshr_floor       lw_mshr      a load below the floor is never refused       abc bmc3 -g       22    pass   36 s
-mshr_floor_store lw_mshr      a store miss below the floor is never refused abc bmc3 -g       22    pass   36 s
-mshr_unique_pf   lw_mshr      ``mshr_unique`` with a free prefetch request  smtbmc Bitwuzla   24    pass   83 s
-mshr_target_pf   lw_mshr      ``mshr_target`` with a free prefetch request  smtbmc Bitwuzla   12    pass   99 s
-mshr_floor_pf    lw_mshr      a load below the floor of demand MSHRs is     abc bmc3 -g       22    pass   50 s
+mshr_floor       lw_mshr      a load below the floor is never refused       abc bmc3 -g       22    pass   17 s
+mshr_floor_store lw_mshr      a store miss below the floor is never refused abc bmc3 -g       22    pass   17 s
+mshr_unique_pf   lw_mshr      ``mshr_unique`` with a free prefetch request  smtbmc Bitwuzla   24    pass   57 s
+mshr_target_pf   lw_mshr      ``mshr_target`` with a free prefetch request  smtbmc Bitwuzla   12    pass   53 s
+mshr_floor_pf    lw_mshr      a load below the floor of demand MSHRs is     abc bmc3 -g       22    pass   25 s
                               never refused, with a free prefetch request
                               at floor 1, and the prefetch rules hold
-mshr_pf_cover    lw_mshr      the prefetch covers are reached               cover, smtbmc     16    9 of 9 23 s
+mshr_pf_cover    lw_mshr      the prefetch covers are reached               cover, smtbmc     16    9 of 9 13 s
                                                                             Bitwuzla
-lsq_forward      lw_lsq       forwarding hit and partial match the youngest smtbmc Bitwuzla   10    pass   78 s
+lsq_forward      lw_lsq       forwarding hit and partial match the youngest smtbmc Bitwuzla   10    pass   40 s
                               older overlapping store
-lsq_value        lw_lsq       forwarded bytes are that store's bytes        smtbmc Bitwuzla   9     pass   74 s
-csb_once         lw_csb       a committed byte is written exactly once and  smtbmc Bitwuzla   15    pass   48 s
+lsq_value        lw_lsq       forwarded bytes are that store's bytes        smtbmc Bitwuzla   9     pass   37 s
+csb_once         lw_csb       a committed byte is written exactly once and  smtbmc Bitwuzla   15    pass   20 s
                               held until then
-csb_value        lw_csb       the held and written byte is the last         smtbmc Bitwuzla   8     pass   50 s
+csb_value        lw_csb       the held and written byte is the last         smtbmc Bitwuzla   8     pass   23 s
                               committed value
 pipe_latency     lw_load_pipe response exactly 4 cycles after issue unless  k-induction,      8     proven 1 s
                               flushed                                       smtbmc Yices
