@@ -516,7 +516,7 @@ class tb_core;
     op.value = data;
     op.value_cycle = cycle;
     op.value_issue = tl;
-    op.older_open = older_without_value(op);
+    if (report_rules) op.older_open = older_without_value(op);
     last_progress = cycle;
     if (m.exact(op.thr, op.pa, op.nbytes())) begin
       expv = m.load_value(op, robq[op.thr]);
@@ -904,12 +904,17 @@ class tb_core;
     return 1;
   endfunction
 
+  // A refill stands for any line of its set, the other events for their own line.
+  function bit event_on_line(tb_line_ev e, longint unsigned line);
+    return e.kind == EV_REFILL ? (e.line % L1_SETS) == (line % L1_SETS) : e.line == line;
+  endfunction
+
   function bit line_event_in(int t, longint unsigned line, int read_at, int last_open);
     foreach (m.line_evs[i]) begin
       tb_line_ev e;
       e = m.line_evs[i];
       if (e.thr >= 0 && e.thr != t) continue;
-      if (e.kind == EV_REFILL ? (e.line % L1_SETS) != (line % L1_SETS) : e.line != line) continue;
+      if (!event_on_line(e, line)) continue;
       if (e.from <= last_open && (e.to < 0 || e.to >= read_at)) return 1;
     end
     return 0;
@@ -965,15 +970,11 @@ class tb_core;
     return s == "" ? "; no older overlapping store" : s;
   endfunction
 
-  function string line_events(tb_op ld);
-    return line_events_of(ld.pa >> 6);
-  endfunction
-
   function string line_events_of(longint unsigned line);
     string s;
     s = "";
     foreach (m.line_evs[i])
-      if (m.line_evs[i].line == line || (m.line_evs[i].kind == EV_REFILL && (m.line_evs[i].line % L1_SETS) == (line % L1_SETS)))
+      if (event_on_line(m.line_evs[i], line))
         s = {s, $sformatf("; event kind %0d line %h thread %0d cycles %0d to %0d", m.line_evs[i].kind, m.line_evs[i].line << 6,
                           m.line_evs[i].thr, m.line_evs[i].from, m.line_evs[i].to)};
     return s;
@@ -991,7 +992,7 @@ class tb_core;
     if (store_load_case(ld, since) || hazard_case(ld, later, read_at, last_open)) return;
     if (!later)
       fail($sformatf("order violation for %s fits neither a store-load violation nor an ordering hazard%s%s",
-                     load_state(ld), overlapping_stores(ld), line_events(ld)));
+                     load_state(ld), overlapping_stores(ld), line_events_of(ld.pa >> 6)));
 
     // The block may choose a victim before its refill's acquire reaches the channel.
     w = new();

@@ -98,7 +98,7 @@ task automatic t_store_throughput(bit interleaved, bit sv39 = 0, bit narrow = 0)
   longint unsigned slines[$];
   string name;
   tb_op stores[$];
-  int lo, hi, loads, walks, pipe1_held, left, early, late;
+  int lo, hi, loads, walks, pipe1_held, left, first_late, last_early;
   bit counting;
   name = narrow ? "store_throughput_narrow" : interleaved ? "store_throughput_interleaved" :
          sv39 ? "store_throughput_sv39" : "store_throughput";
@@ -150,15 +150,14 @@ task automatic t_store_throughput(bit interleaved, bit sv39 = 0, bit narrow = 0)
     stores.push_back(st(0, sa, narrow ? 2 : 3, 64'h5A00_0000 + longint'(i)));
   end
   wait_core_idle("loads and stores");
-  sq_readings_stop();
   rate_window(name, stores, lo, hi);
-  sq_exit_window(name, stores, lo, hi, left, early, late);
+  sq_exit_window(name, stores, lo, hi, left, first_late, last_early);
   loads = 0;
   foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] > lo && core.data_log_cycle[i] <= hi) loads++;
   $display("%s: %0.3f loads/cycle, %0.3f stores/cycle committed and %0.3f (%0d stores) left the SQ over %0d cycles of committed stores %0d to %0d (target 2.0 and %s)%s",
            name, real'(loads) / real'(hi - lo), real'(RATE_LAST - RATE_FIRST) / real'(hi - lo),
            real'(left) / real'(hi - lo), left, hi - lo, RATE_FIRST, RATE_LAST, narrow ? "0.5" : "1.0",
-           sq_exit_note(early, late));
+           sq_exit_note(first_late, last_early));
   counting = 0;
   if (sv39) begin
     // The micro-TLB starts empty, so the first store to each page refills it through pipe 1.

@@ -388,12 +388,13 @@ endfunction
 
 // The window is cycles lo + 1 to hi. Its stores left the SQ between the readings taken in
 // cycles lo + 1 and hi + 1. Where a cycle has no reading, the nearest reading inside the
-// window is used instead, which can only undercount, and the shortfall of each end is
-// returned in early and late.
-task automatic sq_exit_window(string name, tb_op stores[$], int lo, int hi, output int left, output int early,
-                              output int late);
+// window is used instead, which can only undercount, and how far the first reading came
+// late and the last early is returned.
+task automatic sq_exit_window(string name, tb_op stores[$], int lo, int hi, output int left,
+                              output int first_late, output int last_early);
   tb_csr_req first, last;
   int commits;
+  sq_readings_stop();
   foreach (sq_readings[i]) begin
     if (!sq_readings[i].done) continue;
     if (sq_readings[i].taken_cycle >= lo + 1 && (first == null || sq_readings[i].taken_cycle < first.taken_cycle))
@@ -403,16 +404,16 @@ task automatic sq_exit_window(string name, tb_op stores[$], int lo, int hi, outp
   end
   if (first == null || last == null || first.taken_cycle >= last.taken_cycle)
     $fatal(1, "%s: no SQ occupancy readings around cycles %0d and %0d", name, lo + 1, hi + 1);
-  early = first.taken_cycle - (lo + 1);
-  late = hi + 1 - last.taken_cycle;
+  first_late = first.taken_cycle - (lo + 1);
+  last_early = hi + 1 - last.taken_cycle;
   commits = 0;
   foreach (stores[i]) if (stores[i].commit_cycle >= first.taken_cycle && stores[i].commit_cycle < last.taken_cycle) commits++;
   left = commits - (committed_in_sq(name, stores, last) - committed_in_sq(name, stores, first));
 endtask
 
-function automatic string sq_exit_note(int early, int late);
-  if (early == 0 && late == 0) return "";
-  return $sformatf(" (SQ read %0d cycles late and %0d early)", early, late);
+function automatic string sq_exit_note(int first_late, int last_early);
+  if (first_late == 0 && last_early == 0) return "";
+  return $sformatf(" (SQ read %0d cycles late and %0d early)", first_late, last_early);
 endfunction
 
 // STORE THROUGHPUT
@@ -425,7 +426,7 @@ task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
   longint unsigned slines[$];
   longint unsigned lbase, sbase;
   tb_op stores[$];
-  int lo, hi, loads, left, early, late;
+  int lo, hi, loads, left, first_late, last_early;
   lbase = priv_base(0);
   sbase = priv_base(0) + (nlines == 0 ? 64'h2000 : 64'h1000);
   if (sv39) begin
@@ -471,19 +472,18 @@ task automatic t_store_rate(string name, int nlines, bit with_loads, bit sv39);
     stores.push_back(st(0, sa, 3, 64'h5A00_0000 + longint'(i)));
   end
   wait_core_idle("store rate");
-  sq_readings_stop();
   rate_window(name, stores, lo, hi);
-  sq_exit_window(name, stores, lo, hi, left, early, late);
+  sq_exit_window(name, stores, lo, hi, left, first_late, last_early);
   loads = 0;
   foreach (core.data_log_cycle[i]) if (core.data_log_cycle[i] > lo && core.data_log_cycle[i] <= hi) loads++;
   if (with_loads)
     $display("%s: %0.3f loads/cycle, %0.3f stores/cycle committed and %0.3f (%0d stores) left the SQ over %0d cycles of committed stores %0d to %0d (target 2.0 and 1.0)%s",
              name, real'(loads) / real'(hi - lo), real'(RATE_LAST - RATE_FIRST) / real'(hi - lo),
-             real'(left) / real'(hi - lo), left, hi - lo, RATE_FIRST, RATE_LAST, sq_exit_note(early, late));
+             real'(left) / real'(hi - lo), left, hi - lo, RATE_FIRST, RATE_LAST, sq_exit_note(first_late, last_early));
   else
     $display("%s: %0.3f stores/cycle committed and %0.3f (%0d stores) left the SQ over %0d cycles of committed stores %0d to %0d (target 1.0)%s",
              name, real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), real'(left) / real'(hi - lo), left, hi - lo, RATE_FIRST,
-             RATE_LAST, sq_exit_note(early, late));
+             RATE_LAST, sq_exit_note(first_late, last_early));
   core.keep_data_log = 0;
   core.burst = 0;
   core.oldest_first = 0;
@@ -511,7 +511,7 @@ task automatic t_store_rate_words_loads(string name);
   longint unsigned slines[$];
   tb_op stores[$];
   int sets[4] = '{2, 7, 12, 17};
-  int lo, hi, loads, other, left, early, late;
+  int lo, hi, loads, other, left, first_late, last_early;
   for (int i = 0; i < 4; i++) lines.push_back(priv_base(1) + longint'(sets[i]) * 64);
   warm_lines(1, lines);
   for (int i = 0; i < 12; i++) slines.push_back(priv_base(0) + 64'h10_0040 + longint'(i) * 64'hC0);
@@ -535,9 +535,8 @@ task automatic t_store_rate_words_loads(string name);
   for (int i = 0; i < RATE_STORES; i++)
     stores.push_back(st(0, slines[i % 12] + longint'(i / 12 % 8) * 8, 3, 64'h5A00_0000 + longint'(i)));
   wait_core_idle("store rate beside the other thread's loads");
-  sq_readings_stop();
   rate_window(name, stores, lo, hi);
-  sq_exit_window(name, stores, lo, hi, left, early, late);
+  sq_exit_window(name, stores, lo, hi, left, first_late, last_early);
 
   // the loads must have run through the whole window
   loads = 0;
@@ -551,7 +550,7 @@ task automatic t_store_rate_words_loads(string name);
     $fatal(1, "%s: the loads ended before the 4,800th store committed", name);
   $display("%s: %0.3f stores/cycle of thread 0 committed and %0.3f (%0d stores) left the SQ, %0.3f loads/cycle of thread 1 over %0d cycles of committed stores %0d to %0d (target 1.0 and 2.0)%s",
            name, real'(RATE_LAST - RATE_FIRST) / real'(hi - lo), real'(left) / real'(hi - lo), left,
-           real'(loads) / real'(hi - lo), hi - lo, RATE_FIRST, RATE_LAST, sq_exit_note(early, late));
+           real'(loads) / real'(hi - lo), hi - lo, RATE_FIRST, RATE_LAST, sq_exit_note(first_late, last_early));
   core.keep_data_log = 0;
   core.burst = 0;
   core.oldest_first = 0;
