@@ -839,18 +839,22 @@ With the prefetcher, the MSHR rule of the Isolation section reads as follows.
   free MSHRs exceed R(u), and not at all while H(t) >= N/2 and the fair-share window of u
   is open.
 * Claim. A demand miss of t that is refused an MSHR makes its load the claimant of t,
-  unless an older claimant of t stands. The claim ends when the claimant's load reaches
-  the MSHRs and is not refused, when it is flushed, or 16 cycles after its last refusal.
-  While it stands, a demand miss of t beyond its floor whose ROB id is more than 16 after
-  the claimant's is refused if it would take the last MSHR left to t (H(t) + 1 = N - F,
-  or free MSHRs at most R(u) + 1).
+  unless an older claimant of t stands. While the claim stands and no MSHR or fill buffer
+  holds the claimant's line, the first MSHR that these rules leave to t is allocated for
+  that line, in the cycle it is free and ahead of every demand miss of that cycle. It is
+  a demand MSHR with no target, and the claimant merges into it when it comes back, as
+  does any miss to that line, also in the allocation cycle. The claim ends at that
+  allocation, when the claimant's load reaches the MSHRs and is not refused, when an MSHR
+  or fill buffer is found holding its line, when it is flushed, or 16 cycles after its
+  last refusal. One claim is allocated per cycle, and when both threads' claims could be
+  allocated, the thread whose claim was not allocated last goes first.
 * Last MSHR. When both pipes carry demand misses of t beyond its floor in one cycle, each
   needing a new MSHR for a different line, and only the last MSHR is left to t, the older
   of the two goes first. This holds whether or not a claim stands.
 * Prefetch. A prefetch request of t is granted an MSHR only when, after the grant, the
   free MSHRs still number at least R(t) + R(u) and H(t) is at most N - F, when the
-  fair-share window of u is closed, and when no claim of t stands. A request that is not
-  granted in its cycle is dropped.
+  fair-share window of u is closed, when no claim of t stands, and when no claim is
+  allocated in that cycle. A request that is not granted in its cycle is dropped.
 * Fair-share window. The window of a thread is open while a demand miss of that thread
   was refused an MSHR in the last 64 cycles with the thread holding fewer than N - F.
   A refused prefetch request never opens it, nor does a demand miss refused at its
