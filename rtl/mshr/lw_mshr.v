@@ -177,8 +177,11 @@ module lw_mshr #(
   wire [              2*PA_W-1:0] al_pa;
   wire                            sm_al_valid;
   wire [          MSHR_IDX_W-1:0] sm_al_idx;
-  wire                            pf_al_valid;
-  wire [          MSHR_IDX_W-1:0] pf_al_idx;
+  wire                            la_valid;
+  wire [          MSHR_IDX_W-1:0] la_idx;
+  wire                            la_thread;
+  wire [              LINE_W-1:0] la_line;
+  wire                            la_pf;
   wire [                     1:0] use_valid;
   wire [                     1:0] use_fb;
   wire [        2*MSHR_IDX_W-1:0] use_midx;
@@ -271,8 +274,11 @@ module lw_mshr #(
       .al_pa        (al_pa),
       .sm_al_valid  (sm_al_valid),
       .sm_al_idx    (sm_al_idx),
-      .pf_al_valid  (pf_al_valid),
-      .pf_al_idx    (pf_al_idx),
+      .la_valid     (la_valid),
+      .la_idx       (la_idx),
+      .la_thread    (la_thread),
+      .la_line      (la_line),
+      .la_pf        (la_pf),
       .use_valid    (use_valid),
       .use_fb       (use_fb),
       .use_midx     (use_midx),
@@ -325,10 +331,11 @@ module lw_mshr #(
       .sm_req_line      (sm_req_line),
       .sm_req_upgrade   (sm_req_upgrade),
       .sm_req_way       (sm_req_way),
-      .pf_al_valid      (pf_al_valid),
-      .pf_al_idx        (pf_al_idx),
-      .pf_req_thread    (pf_req_thread),
-      .pf_req_line      (pf_req_line),
+      .la_valid         (la_valid),
+      .la_idx           (la_idx),
+      .la_thread        (la_thread),
+      .la_line          (la_line),
+      .la_pf            (la_pf),
       .tw_valid         (twm_valid),
       .tw_midx          (tw_midx),
       .tw_slot          (tw_slot),
@@ -556,7 +563,7 @@ module lw_mshr #(
         if (al_valid[u]) mshr_used[al_idx[u*MSHR_IDX_W+:MSHR_IDX_W]] <= 1'b0;
       end
       if (sm_al_valid) mshr_used[sm_al_idx] <= 1'b0;
-      if (pf_al_valid) mshr_used[pf_al_idx] <= 1'b0;
+      if (la_valid) mshr_used[la_idx] <= 1'b0;
 
       fb_used <= fb_used | use_fb_now;
       if (inst_valid) fb_used[inst_fb] <= 1'b1;

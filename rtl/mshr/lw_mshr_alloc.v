@@ -81,8 +81,11 @@ module lw_mshr_alloc #(
     output reg [      2*PA_W-1:0] al_pa,
     output reg                    sm_al_valid,
     output reg [  MSHR_IDX_W-1:0] sm_al_idx,
-    output reg                    pf_al_valid,
-    output reg [  MSHR_IDX_W-1:0] pf_al_idx,
+    output reg                    la_valid,
+    output reg [  MSHR_IDX_W-1:0] la_idx,
+    output reg                    la_thread,
+    output reg [      LINE_W-1:0] la_line,
+    output reg                    la_pf,
 
     // FIRST-USE CANDIDATES
     output reg [             1:0] use_valid,
@@ -105,8 +108,6 @@ module lw_mshr_alloc #(
   localparam [TCNT_W-1:0] THREAD_SLOTS = THREAD_SLOTS_I[TCNT_W-1:0];
   localparam [6:0] FAIR_WINDOW = 7'd64;
   localparam [4:0] CLAIM_HOLD = 5'd16;
-  localparam [31:0] CLAIM_SPAN_I = 16;
-  localparam [ROB_W-1:0] CLAIM_SPAN = CLAIM_SPAN_I[ROB_W-1:0];
 
   // POLICY
   // The floor counts demand MSHRs only, the cap and the fair-share limit count all of a thread's.
@@ -196,19 +197,28 @@ module lw_mshr_alloc #(
   end
 
   // OLDEST REFUSED LOAD
-  // The oldest load refused by the policy claims the thread's last MSHR, so that a load the core
-  // reissues late is not passed by its younger loads until commit stalls. Loads more than
-  // CLAIM_SPAN ids behind it and the thread's prefetches wait while the claim stands. Closer loads
-  // do not, because an MSHR kept idle until the claimant comes back costs more refill than the
-  // claim wins. The claim lapses when its load is not refused again within CLAIM_HOLD cycles.
-  reg  [ 2*ROB_W-1:0] claim_rob;
-  reg  [         9:0] claim_age;
-  reg  [         1:0] claim_refused;  // per pipe
-  reg  [ 2*ROB_W-1:0] claim_rob_nx;
-  reg  [         9:0] claim_age_nx;
-  wire [         1:0] claim_valid = {claim_age[5+:5] != 5'd0, claim_age[0+:5] != 5'd0};
-  reg                 held_s3_p1;
-  reg                 yield_p0;
+  // The oldest load refused by the policy claims the next MSHR free to its thread, which is
+  // allocated for its line at once, so the acquire does not wait for the core to reissue the
+  // load and no younger load passes it. The claim lapses when its load is not refused again
+  // within CLAIM_HOLD cycles.
+  reg  [  2*ROB_W-1:0] claim_rob;
+  reg  [ 2*LINE_W-1:0] claim_line;
+  reg  [          9:0] claim_age;
+  reg  [          1:0] claim_refused;  // per pipe
+  reg  [  2*ROB_W-1:0] claim_rob_nx;
+  reg  [ 2*LINE_W-1:0] claim_line_nx;
+  reg  [          9:0] claim_age_nx;
+  wire [          1:0] claim_valid = {claim_age[5+:5] != 5'd0, claim_age[0+:5] != 5'd0};
+  reg                  claim_last;  // thread of the last claim allocation
+  reg  [          1:0] claim_held;
+  reg  [          1:0] claim_ok;
+  reg                  cl_go;
+  reg                  cl_thr;
+  reg  [   LINE_W-1:0] cl_line;
+  reg  [ MSHR_IDX_W:0] cl_pick;
+  reg                  c_hit;
+  reg                  held_s3_p1;
+  reg                  yield_p0;
 
   // REQUEST DECISION
   reg     [     CNT_W-1:0] held_now   [0:1];
@@ -241,10 +251,9 @@ module lw_mshr_alloc #(
   reg     [   LW_MK_W-1:0] kind       [0:1];
   reg     [    LINE_W-1:0] new_line0;
   reg                      same_owner;
-  reg     [     ROB_W-1:0] rob;
-  reg                      claim_block;
   integer                  p;
   integer                  i;
+  integer                  k;
 
   always @* begin
     held_now[0] = held[0+:CNT_W];
@@ -274,8 +283,35 @@ module lw_mshr_alloc #(
     use_fidx = {2 * FB_IDX_W{1'b0}};
     new_line0 = {LINE_W{1'b0}};
 
+    // claim allocation
+    // The claims read flops only, so the pick is settled before the S3 requests arrive.
+    for (i = 0; i < 2; i = i + 1) begin
+      claim_held[i] = 1'b0;
+      for (k = 0; k < MSHRS; k = k + 1) begin
+        if (mshr_busy[k] && mshr_line[k*LINE_W+:LINE_W] == claim_line[i*LINE_W+:LINE_W])
+          claim_held[i] = 1'b1;
+      end
+      for (k = 0; k < FILL_BUFFERS; k = k + 1) begin
+        if (fb_valid[k] && fb_line[k*LINE_W+:LINE_W] == claim_line[i*LINE_W+:LINE_W])
+          claim_held[i] = 1'b1;
+      end
+      claim_ok[i] = claim_valid[i] && !claim_held[i] &&
+                    can_take(dem_now[i], held_now[i], dem_now[1-i], free_cnt, floor_eff, refused_recent[1-i]);
+    end
+    cl_thr = claim_ok[1] && (!claim_ok[0] || !claim_last);
+    cl_go = claim_ok[cl_thr];
+    cl_line = claim_line[cl_thr*LINE_W+:LINE_W];
+    cl_pick = first_set(avail & ~slot_hold);
+    if (cl_pick[MSHR_IDX_W]) cl_pick = first_set(avail);
+    if (cl_go) begin
+      avail[cl_pick[MSHR_IDX_W-1:0]] = 1'b0;
+      held_now[cl_thr] = held_now[cl_thr] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      dem_now[cl_thr] = dem_now[cl_thr] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      free_cnt = free_cnt - {{(CNT_W - 1) {1'b0}}, 1'b1};
+    end
+
     // pipe 1 first when it is older and only one MSHR is left to the thread
-    held_s3_p1 = 1'b0;
+    held_s3_p1 = cl_go && cl_line == req_pa_s3[PA_W+6+:LINE_W];
     for (i = 0; i < MSHRS; i = i + 1) begin
       if (mshr_open[i] && mshr_line[i*LINE_W+:LINE_W] == req_pa_s3[PA_W+6+:LINE_W]) held_s3_p1 = 1'b1;
     end
@@ -294,7 +330,6 @@ module lw_mshr_alloc #(
       off = req_pa_s3[p*PA_W+:6];
       end_off = {1'b0, off} + ({6'd0, 1'b1} << req_size_s3[p*2+:2]) - 7'd1;
       thr = req_thread_s3[p];
-      rob = req_rob_s3[p*ROB_W+:ROB_W];
       kind[p] = LW_MK_NODATA;
       hit_word[p] = 64'd0;
 
@@ -316,6 +351,7 @@ module lw_mshr_alloc #(
         end
       end
       n_hit = (p == 1) && al_valid[0] && (new_line0 == line);
+      c_hit = cl_go && cl_line == line;
       f_ready = f_hit && !fb_nodata[f_sel] && fb_present[f_sel*2+off[5]] &&
                 fb_present[f_sel*2+end_off[5]];
 
@@ -325,6 +361,9 @@ module lw_mshr_alloc #(
       if (f_hit) begin
         own_live = fb_tlive[f_sel*TARGETS+:TARGETS];
         own_thr  = fb_tthr[f_sel*TARGETS+:TARGETS];
+      end else if (c_hit) begin
+        own_live = {TARGETS{1'b0}};
+        own_thr  = {TARGETS{1'b0}};
       end else if (m_hit) begin
         own_live = mshr_tlive[m_sel*TARGETS+:TARGETS];
         own_thr  = mshr_tthr[m_sel*TARGETS+:TARGETS];
@@ -332,6 +371,7 @@ module lw_mshr_alloc #(
       same_owner = 1'b0;
       if (p == 1 && tw_valid[0]) begin
         if (n_hit) same_owner = 1'b1;
+        else if (c_hit && !tw_fb[0] && tw_midx[0+:MSHR_IDX_W] == cl_pick[MSHR_IDX_W-1:0]) same_owner = 1'b1;
         else if (f_hit && tw_fb[0] && tw_fidx[0+:FB_IDX_W] == f_sel) same_owner = 1'b1;
         else if (m_hit && !tw_fb[0] && tw_midx[0+:MSHR_IDX_W] == m_sel) same_owner = 1'b1;
       end
@@ -350,17 +390,6 @@ module lw_mshr_alloc #(
         end
       end
 
-      // A claim keeps the thread's last MSHR from loads more than CLAIM_SPAN ids younger. It
-      // ends at once when pipe 0 carried its load in this cycle.
-      claim_block = claim_valid[thr] && older(claim_rob[thr*ROB_W+:ROB_W], rob) &&
-                    rob - claim_rob[thr*ROB_W+:ROB_W] > CLAIM_SPAN && dem_now[thr] >= floor_eff &&
-                    (held_now[thr] + {{(CNT_W - 1) {1'b0}}, 1'b1} >= cap_eff ||
-                     free_cnt <= reserve(dem_now[!thr], floor_eff) + {{(CNT_W - 1) {1'b0}}, 1'b1});
-      if (p == 1 && req_valid_s3[0] && req_thread_s3[0] == thr && !claim_refused[0] &&
-          req_rob_s3[0+:ROB_W] == claim_rob[thr*ROB_W+:ROB_W])
-        claim_block = 1'b0;
-      if (p == 0 && yield_p0) claim_block = 1'b1;
-
       use_fb[p] = f_hit;
       use_midx[p*MSHR_IDX_W+:MSHR_IDX_W] = m_sel;
       use_fidx[p*FB_IDX_W+:FB_IDX_W] = f_sel;
@@ -371,22 +400,23 @@ module lw_mshr_alloc #(
           hit_data[p] = 1'b1;
           hit_word[p] = line_bytes(fb_data[f_sel*512+:512], off);
           use_valid[p] = 1'b1;
-        end else if (f_hit || m_hit || n_hit) begin
+        end else if (f_hit || m_hit || n_hit || c_hit) begin
           if (!req_alloc_s3[p]) kind[p] = LW_MK_NODATA;
           else if ((f_hit && fb_nodata[f_sel]) || !slot_found || own_cnt >= THREAD_SLOTS)
             kind[p] = LW_MK_REFUSED;
           else begin
             kind[p] = LW_MK_TARGET;
-            use_valid[p] = !n_hit;
+            use_valid[p] = !n_hit && !c_hit;
             tw_valid[p] = 1'b1;
             tw_fb[p] = f_hit;
             tw_fidx[p*FB_IDX_W+:FB_IDX_W] = f_sel;
-            tw_midx[p*MSHR_IDX_W+:MSHR_IDX_W] = n_hit ? al_idx[0+:MSHR_IDX_W] : m_sel;
+            tw_midx[p*MSHR_IDX_W+:MSHR_IDX_W] = n_hit ? al_idx[0+:MSHR_IDX_W] :
+                                                c_hit ? cl_pick[MSHR_IDX_W-1:0] : m_sel;
             tw_slot[p*TGT_IDX_W+:TGT_IDX_W] = slot_sel;
           end
         end else if (!req_alloc_s3[p]) begin
           kind[p] = LW_MK_NODATA;
-        end else if (!claim_block && can_take(
+        end else if (!(p == 0 && yield_p0) && can_take(
                 dem_now[thr],
                 held_now[thr],
                 dem_now[!thr],
@@ -434,7 +464,6 @@ module lw_mshr_alloc #(
     sm_al_idx = {MSHR_IDX_W{1'b0}};
     sm_refused = 2'b00;
     pf_req_grant = 1'b0;
-    pf_al_valid = 1'b0;
     chk_line = sm_req_valid ? sm_req_line : pf_req_line;
     m_hit = 1'b0;
     for (i = 0; i < MSHRS; i = i + 1) begin
@@ -446,11 +475,11 @@ module lw_mshr_alloc #(
     for (i = 0; i < 2; i = i + 1) begin
       if (al_valid[i] && al_pa[i*PA_W+6+:LINE_W] == chk_line) m_hit = 1'b1;
     end
+    if (cl_go && cl_line == chk_line) m_hit = 1'b1;
     // An Upgrade may take a held slot. Its own way is shown there at once, and the entry file keeps
     // victims out of the buffer's set until the buffer frees.
     pick = first_set(avail & ~slot_hold);
     if (pick[MSHR_IDX_W]) pick = first_set(avail);
-    pf_al_idx = pick[MSHR_IDX_W-1:0];
     // Only a policy refusal below the cap opens the fair-share window. A line in use or a missing
     // free slot does not.
     if (sm_req_valid && !m_hit) begin
@@ -471,23 +500,31 @@ module lw_mshr_alloc #(
     end
 
     pf_reserve = reserve(dem_now[0], floor_eff) + reserve(dem_now[1], floor_eff);
-    if (pf_req_valid && !sm_req_valid && !m_hit && !pick[MSHR_IDX_W] && free_cnt > pf_reserve &&
-        held_now[pf_req_thread] < cap_eff && !refused_recent[!pf_req_thread] &&
-        !claim_valid[pf_req_thread]) begin
+    if (pf_req_valid && !sm_req_valid && !cl_go && !m_hit && !pick[MSHR_IDX_W] &&
+        free_cnt > pf_reserve && held_now[pf_req_thread] < cap_eff &&
+        !refused_recent[!pf_req_thread] && !claim_valid[pf_req_thread])
       pf_req_grant = 1'b1;
-      pf_al_valid = 1'b1;
-    end
+
+    // A claim and a prefetch share the allocation with no target, never in one cycle.
+    la_valid = cl_go || pf_req_grant;
+    la_idx = cl_go ? cl_pick[MSHR_IDX_W-1:0] : pick[MSHR_IDX_W-1:0];
+    la_thread = cl_go ? cl_thr : pf_req_thread;
+    la_line = cl_go ? cl_line : pf_req_line;
+    la_pf = !cl_go;
   end
 
   // CLAIM UPDATE
-  // The oldest of the refused loads and the standing claim keeps it. The claimant drops it when
-  // it comes back with any other answer, and a flush drops a claim it squashes.
+  // The oldest of the refused loads and the standing claim keeps it. The claim ends at its
+  // allocation or when its line is found held, the claimant drops it when it comes back with
+  // any other answer, and a flush drops a claim it squashes.
   integer t;
   integer q;
   always @* begin
     for (t = 0; t < 2; t = t + 1) begin
       claim_rob_nx[t*ROB_W+:ROB_W] = claim_rob[t*ROB_W+:ROB_W];
+      claim_line_nx[t*LINE_W+:LINE_W] = claim_line[t*LINE_W+:LINE_W];
       claim_age_nx[t*5+:5] = claim_valid[t] ? claim_age[t*5+:5] - 5'd1 : 5'd0;
+      if (claim_held[t] || (cl_go && cl_thr == t[0])) claim_age_nx[t*5+:5] = 5'd0;
       for (q = 0; q < 2; q = q + 1) begin
         if (req_valid_s3[q] && req_thread_s3[q] == t[0] && !claim_refused[q] &&
             req_rob_s3[q*ROB_W+:ROB_W] == claim_rob[t*ROB_W+:ROB_W])
@@ -498,6 +535,7 @@ module lw_mshr_alloc #(
             (claim_age_nx[t*5+:5] == 5'd0 ||
              !older(claim_rob_nx[t*ROB_W+:ROB_W], req_rob_s3[q*ROB_W+:ROB_W]))) begin
           claim_rob_nx[t*ROB_W+:ROB_W] = req_rob_s3[q*ROB_W+:ROB_W];
+          claim_line_nx[t*LINE_W+:LINE_W] = req_pa_s3[q*PA_W+6+:LINE_W];
           claim_age_nx[t*5+:5] = CLAIM_HOLD;
         end
       end
@@ -508,11 +546,19 @@ module lw_mshr_alloc #(
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) claim_age <= 10'd0;
-    else claim_age <= claim_age_nx;
+    if (!rst_n) begin
+      claim_age  <= 10'd0;
+      claim_last <= 1'b0;
+    end else begin
+      claim_age <= claim_age_nx;
+      if (cl_go) claim_last <= cl_thr;
+    end
   end
 
-  always @(posedge clk) claim_rob <= claim_rob_nx;
+  always @(posedge clk) begin
+    claim_rob  <= claim_rob_nx;
+    claim_line <= claim_line_nx;
+  end
 
   // S4 ANSWER
   always @(posedge clk or negedge rst_n) begin

@@ -30,10 +30,11 @@ module lw_mshr_entry #(
     input wire [      LINE_W-1:0] sm_req_line,
     input wire                    sm_req_upgrade,
     input wire [             2:0] sm_req_way,
-    input wire                    pf_al_valid,
-    input wire [  MSHR_IDX_W-1:0] pf_al_idx,
-    input wire                    pf_req_thread,
-    input wire [      LINE_W-1:0] pf_req_line,
+    input wire                    la_valid,  // claim or prefetch, no target
+    input wire [  MSHR_IDX_W-1:0] la_idx,
+    input wire                    la_thread,
+    input wire [      LINE_W-1:0] la_line,
+    input wire                    la_pf,
 
     // TARGET WRITES
     input wire [             1:0] tw_valid,
@@ -291,11 +292,11 @@ module lw_mshr_entry #(
       vic_sel_thread = sm_req_thread;
       vic_sel_set = sm_req_line[SET_W-1:0];
     end
-    if (!vic_any && pf_al_valid) begin
+    if (!vic_any && la_valid) begin
       vic_any = 1'b1;
-      vic_sel = pf_al_idx;
-      vic_sel_thread = pf_req_thread;
-      vic_sel_set = pf_req_line[SET_W-1:0];
+      vic_sel = la_idx;
+      vic_sel_thread = la_thread;
+      vic_sel_set = la_line[SET_W-1:0];
     end
 
     // held back now, then the registered one again
@@ -454,16 +455,16 @@ module lw_mshr_entry #(
         st_idx[sm_al_idx] <= sm_req_idx;
         tlive[sm_al_idx] <= {TARGETS{1'b0}};
       end
-      if (pf_al_valid) begin
-        state[pf_al_idx] <= ST_VIC;
-        line[pf_al_idx] <= pf_req_line;
-        first_off[pf_al_idx] <= 6'd0;
-        thread[pf_al_idx] <= pf_req_thread;
-        pf[pf_al_idx] <= 1'b1;
-        op[pf_al_idx] <= LW_ACQ_GETS;
-        way_ok[pf_al_idx] <= 1'b0;
-        st_valid[pf_al_idx] <= 1'b0;
-        tlive[pf_al_idx] <= {TARGETS{1'b0}};
+      if (la_valid) begin
+        state[la_idx] <= ST_VIC;
+        line[la_idx] <= la_line;
+        first_off[la_idx] <= 6'd0;
+        thread[la_idx] <= la_thread;
+        pf[la_idx] <= la_pf;
+        op[la_idx] <= LW_ACQ_GETS;
+        way_ok[la_idx] <= 1'b0;
+        st_valid[la_idx] <= 1'b0;
+        tlive[la_idx] <= {TARGETS{1'b0}};
       end
 
       // flush
