@@ -597,11 +597,14 @@ module fv_mshr #(
 `endif
       if (p == 1 && req_valid_s3[0] && req_alloc_s3[0] && req_thread_s3[0] == req_thread_s3[1])
         mine[p] = mine[p] + 1'b1;
+      // A claim of the thread allocated in this cycle comes ahead of the S3 misses.
+      if (dut.u_alloc.cl_go && dut.u_alloc.cl_thr == req_thread_s3[p]) mine[p] = mine[p] + 1'b1;
       below[p] = req_valid_s3[p] && req_alloc_s3[p] && !line_held(req_pa_s3[p*PA_W+6+:LINE_W]) &&
                  mine[p] < {1'b0, floor_eff} &&
                  !(p == 1 && req_valid_s3[0] && req_pa_s3[PA_W+6+:LINE_W] == req_pa_s3[6+:LINE_W]);
     end
     sm_mine = {1'b0, occ[sm_req_thread*CNT_W+:CNT_W]};
+    if (dut.u_alloc.cl_go && dut.u_alloc.cl_thr == sm_req_thread) sm_mine = sm_mine + 1'b1;
     for (int p = 0; p < 2; p++)
       if (dut.u_alloc.al_valid[p] && dut.u_alloc.al_thread[p] == sm_req_thread)
         sm_mine = sm_mine + 1'b1;
@@ -619,7 +622,8 @@ module fv_mshr #(
 `ifdef FV_FLOOR_STORE
       if (sm_req_valid && !line_held(sm_req_line) && sm_mine < {1'b0, floor_eff} &&
           !(dut.u_alloc.al_valid[0] && req_pa_s3[6+:LINE_W] == sm_req_line) &&
-          !(dut.u_alloc.al_valid[1] && req_pa_s3[PA_W+6+:LINE_W] == sm_req_line))
+          !(dut.u_alloc.al_valid[1] && req_pa_s3[PA_W+6+:LINE_W] == sm_req_line) &&
+          !(dut.u_alloc.cl_go && dut.u_alloc.cl_line == sm_req_line))
         assert (sm_req_ready);
 `endif
     end
