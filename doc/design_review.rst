@@ -137,8 +137,10 @@ or run that covers it. A test marked "planned" does not exist yet.
        and the younger old data. The same happens to a load waiting as an MSHR target
        when the other thread's drain writes the line after the install.
      - High (RVWMO)
-     - The LQ flags issued loads as well as performed ones, applies each notification
-       in its arrival cycle and the next, and matches the loads in S2 of both pipes.
+     - The LQ holds a hazard on issued loads as well as performed ones until the load's
+       answer, flags the load when the answer is data, applies each notification in its
+       arrival cycle and the next, and matches the loads in S2 of both pipes. A load
+       waiting as an MSHR target takes the hazard from the drain and atomic writes.
        A store target is written into a line only after every load target of its MSHR
        is answered, and the drain skips lines held by an MSHR.
      - ``tb_lsq``, ``corr_two_thread``

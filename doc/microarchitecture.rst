@@ -134,12 +134,19 @@ Ordering notifications
 ``ntf_line`` was taken away from (probe, eviction) or written by another hart (the
 other thread's drain or atomic). Source 0 is eviction, 1 is probe, 2 is drain, 3 is
 atomic. The atomics unit reads the same wires to clear reservations. The LQ of every
-thread whose bit is set flags each load to that line whose address is recorded (ISSUED
+thread whose bit is set finds each load to that line whose address is recorded (ISSUED
 or DONE) and that has an older load that is not performed. The LQ applies a notification
 in the cycle it arrives and again in the next cycle, and in both cycles it also matches
 the loads in S2 of either pipe (``pipe_addr_*_s2``), so that a load that read the tags
-just before the change is caught. A flagged load is reported once on the order
-violation port and its commit is refused.
+just before the change is caught. A load in DONE is flagged at once. A load without its
+value keeps the hazard until its answer: data, in the cycle of the notification or
+later, flags it, and replay, miss or an exception drops the hazard, since the load read
+nothing. While a load answered miss waits for its late answer, only the drain and the
+atomics unit (sources 2 and 3) give it a hazard, which its late answer turns into a
+flag. A probe never meets such a load, because the L2 probes no line between its grant
+and the GrantAck, and an eviction never does, because the line stays in the array while
+its fill buffer can answer. A flagged load is reported once on the order violation port
+and its commit is refused.
 
 Commit order
 ------------
@@ -314,13 +321,17 @@ Allocation follows the floor and cap rule of the specification. Each thread may 
 at most ``TARGETS - 1`` target slots of one MSHR.
 
 The allocator keeps the claim of the interface specification (section MSHR accounting)
-per thread, as the claimant's ROB id and a 5-bit count loaded with 16 at each refusal of
-the claimant. Without a claim, a freed MSHR goes to whichever load reaches S3 first, so a
-core that issues a replayed load late lets younger loads pass it until commit stalls and
-the LQ fills. Loads within 16 ROB ids of the claimant may still take the thread's last
-MSHR, because an MSHR left idle until the claimant returns costs more refill than the
-claim wins. For the same reason pipe 0 yields the thread's last MSHR to an older miss of
-its thread on pipe 1, with or without a claim.
+per thread, as the claimant's ROB id and line and a 5-bit count loaded with 16 at each
+refusal of the claimant. Each cycle it checks both claims' lines against every MSHR and
+fill buffer and against the policy, from flops only, so the claim's pick is settled before
+the S3 requests arrive. A claim that may allocate takes its MSHR first, through the same
+allocation port as a prefetch, with the prefetch flag clear. The pipes then see the new
+MSHR as a holder of the claimant's line, and the counts and free slots that remain. The
+acquire therefore goes out while the core is still to reissue the claimant, and a freed
+MSHR is never left idle waiting for it. Without the claim, a freed MSHR would go to
+whichever load reaches S3 first, so a core that issues a replayed load late would let
+younger loads pass it until commit stalls and the LQ fills. Pipe 0 yields the thread's
+last MSHR to an older miss of its thread on pipe 1, with or without a claim.
 
 After allocation an MSHR asks ``lw_evict`` for a victim (``vic_req_*``, one request a
 cycle). ``vic_gnt`` answers in the same cycle with the way, or low when no way

@@ -54,6 +54,8 @@ module lw_lq #(
     output reg  [2*LQ_ENTRIES*PA_W-1:0] lq_pa,
     output reg  [     4*LQ_ENTRIES-1:0] lq_size,
     input  wire [     2*LQ_ENTRIES-1:0] flag_set,
+    input  wire [     2*LQ_ENTRIES-1:0] hazard_set,
+    input  wire [     2*LQ_ENTRIES-1:0] hazard_write,
 
     // COMMIT
     input  wire [           1:0] cmt_ld_valid,
@@ -161,6 +163,8 @@ module lw_lq #(
   reg [     PA_W-1:0] ent_pa      [0:ENTRIES-1];
   reg                 ent_flag    [0:ENTRIES-1];
   reg                 ent_reported[0:ENTRIES-1];
+  reg                 ent_hazard  [0:ENTRIES-1];  // ordering hazard held for the answer
+  reg                 ent_wait    [0:ENTRIES-1];  // answered miss, late answer to come
 
   reg [ LQ_PTR_W-1:0] head_q      [        0:1];
   reg [ LQ_PTR_W-1:0] tail_q      [        0:1];
@@ -332,6 +336,8 @@ module lw_lq #(
         ent_state[e]    <= LQ_IDLE;
         ent_flag[e]     <= 1'b0;
         ent_reported[e] <= 1'b0;
+        ent_hazard[e]   <= 1'b0;
+        ent_wait[e]     <= 1'b0;
       end
       for (t = 0; t < 2; t = t + 1) begin
         head_q[t]  <= {LQ_PTR_W{1'b0}};
@@ -364,8 +370,32 @@ module lw_lq #(
       end
 
       // ordering flags
+      // A hazard on a load without a value waits for the load's answer. Data or a late answer
+      // turns it into a report. Replay, miss and exception answers drop it, because such a load
+      // read nothing and its next issue or its refill sees the line after the change. While a
+      // load waits for its refill, only a write by the other thread counts, into a fill that
+      // has installed. The L2 probes no line between its grant and the GrantAck, and the line
+      // is not evicted while its fill buffer can still answer.
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (flag_set[e] && ent_valid[e]) ent_flag[e] <= 1'b1;
+        if ((ent_wait[e] ? hazard_write[e] : hazard_set[e]) && ent_valid[e]) begin
+          if (ent_state[e] == LQ_DONE) ent_flag[e] <= 1'b1;
+          else ent_hazard[e] <= 1'b1;
+        end
+      end
+      for (p = 0; p < 2; p = p + 1) begin
+        if (ld_rsp_valid[p] && ent_valid[rsp_ent[p]]) begin
+          if (ld_rsp_kind[2*p+:2] != LW_RSP_REPLAY && ld_rsp_kind[2*p+:2] != LW_RSP_MISS &&
+              ld_rsp_kind[2*p+:2] != LW_RSP_EXC && (ent_hazard[rsp_ent[p]] || hazard_set[rsp_ent[p]]))
+            ent_flag[rsp_ent[p]] <= 1'b1;
+          ent_hazard[rsp_ent[p]] <= 1'b0;
+          ent_wait[rsp_ent[p]]   <= ld_rsp_kind[2*p+:2] == LW_RSP_MISS;
+        end
+      end
+      if (late_valid && late_kind == LW_LATE_LOAD && ent_valid[late_ent]) begin
+        if (ent_hazard[late_ent] || hazard_write[late_ent]) ent_flag[late_ent] <= 1'b1;
+        ent_hazard[late_ent] <= 1'b0;
+        ent_wait[late_ent]   <= 1'b0;
       end
       if (ordv_valid) begin
         ent_reported[ordv_ent] <= 1'b1;
@@ -397,6 +427,8 @@ module lw_lq #(
           ent_state[alloc_ent[p]]    <= LQ_IDLE;
           ent_flag[alloc_ent[p]]     <= 1'b0;
           ent_reported[alloc_ent[p]] <= 1'b0;
+          ent_hazard[alloc_ent[p]]   <= 1'b0;
+          ent_wait[alloc_ent[p]]     <= 1'b0;
         end
       end
 

@@ -33,7 +33,9 @@ module lw_lq_search #(
     input wire [4*LINE_W-1:0] ntf_line,
     input wire [         7:0] ntf_thread_mask,
 
-    output reg [2*LQ_ENTRIES-1:0] flag_set
+    output reg [2*LQ_ENTRIES-1:0] flag_set,
+    output reg [2*LQ_ENTRIES-1:0] hazard_set,
+    output reg [2*LQ_ENTRIES-1:0] hazard_write
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared encodings, most not used here
@@ -233,18 +235,22 @@ module lw_lq_search #(
   end
 
   // NOTIFICATION MATCH
+  // Sources 2 and up are writes by the other thread, 0 and 1 take the line away.
   reg [ENTRIES-1:0] ntf_hit;
+  reg [ENTRIES-1:0] ntf_write;
 
   always @* begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      ntf_hit[e] = 1'b0;
+      ntf_hit[e]   = 1'b0;
+      ntf_write[e] = 1'b0;
       for (n = 0; n < LW_NTF_SOURCES; n = n + 1) begin
-        if (ntf_valid[n] && ntf_thread_mask[2*n+(e>=LQ_ENTRIES)] &&
-            ntf_line[n*LINE_W+:LINE_W] == eff_pa[e][PA_W-1:6])
+        if ((ntf_valid[n] && ntf_thread_mask[2*n+(e>=LQ_ENTRIES)] &&
+             ntf_line[n*LINE_W+:LINE_W] == eff_pa[e][PA_W-1:6]) ||
+            (ntf_valid_q[n] && ntf_mask_q[2*n+(e>=LQ_ENTRIES)] &&
+             ntf_line_q[n*LINE_W+:LINE_W] == eff_pa[e][PA_W-1:6])) begin
           ntf_hit[e] = 1'b1;
-        if (ntf_valid_q[n] && ntf_mask_q[2*n+(e>=LQ_ENTRIES)] &&
-            ntf_line_q[n*LINE_W+:LINE_W] == eff_pa[e][PA_W-1:6])
-          ntf_hit[e] = 1'b1;
+          if (n >= 2) ntf_write[e] = 1'b1;
+        end
       end
     end
   end
@@ -252,9 +258,11 @@ module lw_lq_search #(
   // FLAGS
   always @* begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      flag_set[e] = passed[e] && ntf_hit[e] && has_unperf[e>=LQ_ENTRIES] &&
-                    age[e] > oldest_unperf[e>=LQ_ENTRIES];
+      hazard_set[e] = passed[e] && ntf_hit[e] && has_unperf[e>=LQ_ENTRIES] &&
+                      age[e] > oldest_unperf[e>=LQ_ENTRIES];
+      hazard_write[e] = hazard_set[e] && ntf_write[e];
     end
+    flag_set = {2 * LQ_ENTRIES{1'b0}};
     if (st_hit)
       flag_set[chk_thread?LQ_ENTRIES[LQ_IDX_W:0]+{1'b0, st_pick} : {1'b0, st_pick}] = 1'b1;
   end

@@ -160,6 +160,8 @@ module lw_lsq #(
   wire [2*LQ_ENTRIES*PA_W-1:0] lq_pa;
   wire [     4*LQ_ENTRIES-1:0] lq_size;
   wire [     2*LQ_ENTRIES-1:0] flag_set;
+  wire [     2*LQ_ENTRIES-1:0] hazard_set;
+  wire [     2*LQ_ENTRIES-1:0] hazard_write;
   wire [     2*SQ_ENTRIES-1:0] sq_store_known;
   wire [     2*SQ_ENTRIES-1:0] sq_barrier;
   wire [2*SQ_ENTRIES*PA_W-1:0] sq_pa;
@@ -278,6 +280,8 @@ module lw_lsq #(
       .lq_pa              (lq_pa),
       .lq_size            (lq_size),
       .flag_set           (flag_set),
+      .hazard_set         (hazard_set),
+      .hazard_write       (hazard_write),
       .cmt_ld_valid       (cmt_ld_valid),
       .cmt_ld_thread      (cmt_ld_thread),
       .cmt_ld_lq_idx      (cmt_ld_lq_idx),
@@ -320,7 +324,9 @@ module lw_lsq #(
       .ntf_valid          (ntf_valid),
       .ntf_line           (ntf_line),
       .ntf_thread_mask    (ntf_thread_mask),
-      .flag_set           (flag_set)
+      .flag_set           (flag_set),
+      .hazard_set         (hazard_set),
+      .hazard_write       (hazard_write)
   );
 
   // STORE QUEUE
