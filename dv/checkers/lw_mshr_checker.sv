@@ -263,6 +263,8 @@ module lw_mshr_checker #(
       mine = {1'b0, dem[req_thread_s3[p]*CNT_W+:CNT_W]};
       if (p == 1 && req_valid_s3[0] && req_alloc_s3[0] && req_thread_s3[0] == req_thread_s3[1])
         mine = mine + 1'b1;
+      // a claim allocation of this cycle comes first
+      if (u_alloc.cl_go && u_alloc.cl_thr == req_thread_s3[p]) mine = mine + 1'b1;
       floor_check[p] = rst_n && !floor_moved && req_valid_s3[p] && req_alloc_s3[p] && !held_line &&
                        mine < {1'b0, floor_eff} &&
                        !(p == 1 && req_pa_s3[PA_W+6+:LINE_W] == req_pa_s3[6+:LINE_W]);
@@ -599,7 +601,8 @@ module lw_mshr_checker #(
     mine = {1'b0, dem[sm_req_thread*CNT_W+:CNT_W]};
     for (int p = 0; p < 2; p++)
       if (al_valid[p] && al_thread[p] == sm_req_thread) mine = mine + 1'b1;
-    held = 1'b0;
+    if (u_alloc.cl_go && u_alloc.cl_thr == sm_req_thread) mine = mine + 1'b1;
+    held = u_alloc.cl_go && u_alloc.cl_line == sm_req_line;
     for (int m = 0; m < MSHRS; m++)
       if (mshr_valid[m] && mshr_line[m*LINE_W+:LINE_W] == sm_req_line) held = 1'b1;
     for (int f = 0; f < FILL_BUFFERS; f++)
@@ -678,11 +681,19 @@ module lw_mshr_checker #(
           holder_nodata = fb_nodata[f];
         end
       if (p == 1 && u_alloc.al_valid[0] && req_pa_s3[6+:LINE_W] == line) holder = 1'b1;
+      if (u_alloc.cl_go && u_alloc.cl_line == line) holder = 1'b1;
 
       mine = occ[t*CNT_W+:CNT_W];
       mine_dem = dem[t*CNT_W+:CNT_W];
       other = dem[!t*CNT_W+:CNT_W];
       free_left = free_now;
+      if (u_alloc.cl_go) begin
+        if (u_alloc.cl_thr == t) begin
+          mine = mine + 1'b1;
+          mine_dem = mine_dem + 1'b1;
+        end else other = other + 1'b1;
+        free_left = free_left - 1'b1;
+      end
       if (p == 1 && u_alloc.al_valid[0]) begin
         if (u_alloc.al_thread[0] == t) begin
           mine = mine + 1'b1;

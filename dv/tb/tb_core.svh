@@ -516,7 +516,7 @@ class tb_core;
     op.value = data;
     op.value_cycle = cycle;
     op.value_issue = tl;
-    if (report_rules) op.older_open = older_without_value(op);
+    if (report_rules) op.older_open = op.older_at_issue;
     last_progress = cycle;
     if (m.exact(op.thr, op.pa, op.nbytes())) begin
       expv = m.load_value(op, robq[op.thr]);
@@ -1296,6 +1296,9 @@ class tb_core;
         if (op.first_issue < 0) op.first_issue = cycle;
         op.last_issue = cycle;
         op.issues++;
+        // The block reads the line between issue and answer, so an older load without its
+        // value at the issue may still have been without it at the read.
+        if (report_rules) op.older_at_issue = older_without_value(op);
         lpend[p].push_back(make_pend(op, p, 0));
       end
     end

@@ -129,7 +129,8 @@ class tb_op;
   int first_issue, last_issue, issues;
   int addr_issue;      // first issue answered past translation
   int value_issue;
-  tb_op older_open[$]; // older loads of the thread without a value when this one got its own
+  tb_op older_open[$]; // older loads of the thread without a value at the issue that gave this one its own
+  tb_op older_at_issue[$];
   int hold_until;
   bit want_issue;
   int want_pipe = -1;
@@ -158,7 +159,7 @@ class tb_op;
     has_value = 0; value = 0; value_cycle = -1; wait_late = 0; stale = 0; reported = 0;
     must_report = 0; hazard_why = "";
     first_issue = -1; last_issue = -1; issues = 0; value_issue = -1; hold_until = 0;
-    addr_issue = -1; older_open.delete();
+    addr_issue = -1; older_open.delete(); older_at_issue.delete();
     want_issue = 0; rsp_kind = -1; rsp_cause = -1; rsp_cycle = -1; rsp_count = 0;
     disp_cycle = -1; commit_cycle = -1; atomic_issued = 0; atomic_done = 0; replays = 0;
     atomic_taken = 0;
