@@ -311,10 +311,6 @@ except_load_no_report        31 loads bring the thread's LQ index back to the en
                              store is issued 0 to 3 cycles after that answer. No order
                              violation may come in the next 16 cycles, on both threads and
                              pipes
-report_rules_random_s3       ``random_s3`` with ``+report_rules``, so every order report must be
-                             a store-load violation or an ordering hazard of the interface
-                             specification. An expected failure (README, Known issues)
-report_rules_random_pf3      the same with ``random_pf3``, both prefetchers on
 coalesce                     96 committed stores to one held line commit, CSB occupancy reads
                              1, one GetM
 drain_fairness               both threads commit store streams, each thread commits in every
