@@ -307,6 +307,7 @@ module tb_mshr;
     logic [1:0] gstate;
     bit         pf;             // prefetch MSHR, no target of its own
     bit         used;           // a demand load took the line from it
+    bit         claim;          // allocated for a claim, no target of its own
   } hold_t;
 
   typedef struct {
@@ -328,6 +329,8 @@ module tb_mshr;
   logic   [ROB_W-1:0] rob_next    [    2];
   int                 claim_left  [    2];
   logic   [ROB_W-1:0] claim_rob   [    2];
+  longint             claim_line  [    2];
+  int                 claim_last = -1;  // thread of the last claim allocation
 
   // ARRAY, EVICTION AND WBB MODEL
   bit                 arr_valid   [   64]   [         8];
@@ -414,7 +417,8 @@ module tb_mshr;
     int     size;
     bit     sign;
     bit     alloc;
-    int     rob;     // -1 for the thread's next id
+    int     rob;       // -1 for the thread's next id
+    int     at_claim;  // -1, or the thread whose claim allocation the load waits for
   } dreq_t;
   dreq_t dq     [2] [$];
   dreq_t sq_pend[$];
@@ -430,6 +434,7 @@ module tb_mshr;
     longint line;
     bit     with_sm;    // wait for a cycle with a store miss
     bit     with_load;  // wait for a cycle with a pipe 0 load
+    int     at_claim;   // -1, or the thread whose claim allocation the request waits for
   } dpf_t;
   dpf_t dpf_q[$];
 
@@ -439,8 +444,9 @@ module tb_mshr;
   int cov_getm, cov_wbb_wait, cov_first_beat;
   int cov_cap_closed, cov_pf_useful, cov_pf_marked, cov_pf_unmarked, cov_pf_sent, cov_pf_gack;
   int cov_pf_install_use, cov_pf_grant, cov_pf_held_pipe, cov_pf_held_fb, cov_pf_held_mshr;
-  int cov_pf_refused[64];
-  int cov_claim_block, cov_claim_yield, cov_claim_move;
+  int cov_pf_refused[128];
+  int cov_claim_yield, cov_claim_move, cov_claim_alloc, cov_claim_merge_now, cov_claim_return;
+  int cov_claim_held, cov_claim_pick[2];
 
   // POLICY REFERENCE
   function automatic int floor_now();
@@ -474,9 +480,7 @@ module tb_mshr;
     return held[t] < MSHRS - floor_now();
   endfunction
 
-  // Claim of the oldest refused load. A demand miss beyond its floor is refused when it is more
-  // than 16 ids younger than its thread's claim and taking an MSHR would leave none to the
-  // thread. Pipe 0 also gives way to an older pipe 1 miss of its thread under the same limit.
+  // Pipe 0 gives way to an older pipe 1 miss of its thread when only the last MSHR is left to it.
   function automatic bit rob_older(logic [ROB_W-1:0] a, logic [ROB_W-1:0] b);
     return a != b && !rob_flushed(a, b);
   endfunction
@@ -487,16 +491,7 @@ module tb_mshr;
     return dem[t] >= floor_now() && (held[t] + 1 >= MSHRS - floor_now() || free <= reserve(!t) + 1);
   endfunction
 
-  bit claim_refusal[2];  // refused by the policy or the claim, this cycle
-
-  function automatic bit claim_blocks(int p, bit t, logic [ROB_W-1:0] rob);
-    logic [ROB_W-1:0] span;
-    if (p == 1 && req_valid_s3[0] && req_thread_s3[0] == t && !claim_refusal[0] &&
-        req_rob_s3[0+:ROB_W] == claim_rob[t])
-      return 0;
-    span = rob - claim_rob[t];
-    return claim_left[t] > 0 && rob_older(claim_rob[t], rob) && span > 16 && last_for(t);
-  endfunction
+  bit claim_refusal[2];  // refused by the policy, this cycle
 
   function automatic bit pipe0_yields();
     longint l0, l1;
@@ -509,9 +504,81 @@ module tb_mshr;
            last_for(t);
   endfunction
 
+  // CLAIMS
+  // A standing claim whose line no MSHR or fill buffer holds takes the first MSHR the policy
+  // leaves to its thread, before the pipes. The claim state is that of the start of the cycle,
+  // so the same functions predict the next cycle's allocation from drive_next.
+  int     claim_now = -1;  // thread whose claim is allocated this cycle, or -1
+  longint claim_now_line;
+  bit     claim_found[2];  // line found held, the claim ends this cycle
+
+  function automatic bit claim_ready(bit t);
+    bit fl_only, fair;
+    return claim_left[t] > 0 && !holder.exists(claim_line[t]) && policy_ok(t, fl_only, fair);
+  endfunction
+
+  // With no allocation since reset, thread 0 is taken to go first.
+  function automatic int claim_pick();
+    bit ready0, ready1;
+    ready0 = claim_ready(1'b0);
+    ready1 = claim_ready(1'b1);
+    if (ready0 && ready1) return (claim_last == 0) ? 1 : 0;
+    if (ready0) return 0;
+    if (ready1) return 1;
+    return -1;
+  endfunction
+
+  task automatic allocate_claims();
+    longint l;
+    bit t;
+    claim_now = -1;
+    claim_now_line = -1;
+    for (int i = 0; i < 2; i++) begin
+      claim_found[i] = claim_left[i] > 0 && holder.exists(claim_line[i]);
+      if (claim_found[i]) cov_claim_held++;
+    end
+    if (claim_ready(1'b0) && claim_ready(1'b1)) cov_claim_pick[claim_pick()]++;
+    claim_now = claim_pick();
+    if (claim_now < 0) return;
+    t = 1'(claim_now);
+    l = claim_line[t];
+    holder[l] = '{
+        phase: 1,
+        thr: t,
+        present: 2'b00,
+        nodata: 0,
+        live: '{0, 0},
+        inst_cyc: -1,
+        gack_cyc: -1,
+        store: 0,
+        store_done: 0,
+        filled: 0,
+        keep_in_array: 0,
+        probed: 0,
+        first_pa: l << 6,
+        op: ACQ_GETS,
+        way: -1,
+        src: -1,
+        gstate: 2'd0,
+        pf: 0,
+        used: 0,
+        claim: 1
+    };
+    held[t]++;
+    dem[t]++;
+    claim_last = claim_now;
+    claim_now_line = l;
+    cov_claim_alloc++;
+    hot_lines.push_back(l);
+  endtask
+
+  // The claimant is the oldest load of its thread refused by the policy since the claim last
+  // ended. Endings of this cycle are applied before its refusals, because the allocation and an
+  // accepted claimant both come ahead of the other misses of the cycle.
   task automatic update_claims();
     for (int t = 0; t < 2; t++) begin
       if (claim_left[t] > 0) claim_left[t]--;
+      if (claim_now == t || claim_found[t]) claim_left[t] = 0;
       for (int p = 0; p < 2; p++)
         if (req_valid_s3[p] && req_thread_s3[p] == t && !claim_refusal[p] &&
             req_rob_s3[p*ROB_W+:ROB_W] == claim_rob[t])
@@ -521,6 +588,7 @@ module tb_mshr;
             (claim_left[t] == 0 || !rob_older(claim_rob[t], req_rob_s3[p*ROB_W+:ROB_W]))) begin
           if (claim_left[t] > 0 && claim_rob[t] != req_rob_s3[p*ROB_W+:ROB_W]) cov_claim_move++;
           claim_rob[t]  = req_rob_s3[p*ROB_W+:ROB_W];
+          claim_line[t] = longint'(req_pa_s3[p*PA_W+6+:LINE_W]);
           claim_left[t] = 16;
         end
       if (flush_valid && flush_thread == t && rob_flushed(claim_rob[t], flush_rob)) claim_left[t] = 0;
@@ -529,6 +597,7 @@ module tb_mshr;
 
   // Prefetch rule, a bit per failed condition
   localparam int PF_SM = 1, PF_HELD = 2, PF_RESERVE = 4, PF_CAP = 8, PF_WINDOW = 16, PF_CLAIM = 32;
+  localparam int PF_CLAIM_ALLOC = 64;
   function automatic int pf_refusal(bit t, longint line);
     int why, free;
     why  = 0;
@@ -539,6 +608,7 @@ module tb_mshr;
     if (held[t] + 1 > MSHRS - floor_now()) why |= PF_CAP;
     if (refused_age[!t] > 0) why |= PF_WINDOW;
     if (claim_left[t] > 0) why |= PF_CLAIM;
+    if (claim_now >= 0) why |= PF_CLAIM_ALLOC;
     return why;
   endfunction
 
@@ -595,15 +665,16 @@ module tb_mshr;
           cov_same_cycle++;
         if (line == last_beat_line) cov_last_beat++;
         if (holder[line].phase == 2) cov_not_arrived++;
+        if (holder[line].claim && line == claim_now_line) cov_claim_merge_now++;
+        else if (holder[line].claim) cov_claim_return++;
       end
     end else if (!req_alloc_s3[p]) begin
       kind = MK_NODATA;
-    end else if (policy_ok(t, fl_only, fair) && (p == 0 && pipe0_yields() || claim_blocks(p, t, req_rob_s3[p*ROB_W+:ROB_W]))) begin
+    end else if (p == 0 && policy_ok(t, fl_only, fair) && pipe0_yields()) begin
       kind = MK_REFUSED;
       claim_refusal[p] = 1'b1;
       if (opens_window(t)) refused_now[t] = 1'b1;
-      if (p == 0 && pipe0_yields()) cov_claim_yield++;
-      else cov_claim_block++;
+      cov_claim_yield++;
     end else if (policy_ok(t, fl_only, fair)) begin
       kind = MK_TARGET;
       if (held[t] < floor_now() && held[!t] >= MSHRS - floor_now()) cov_floor_only++;
@@ -626,7 +697,8 @@ module tb_mshr;
           src: -1,
           gstate: 2'd0,
           pf: 0,
-          used: 0
+          used: 0,
+          claim: 0
       };
       held[t]++;
       dem[t]++;
@@ -1004,6 +1076,7 @@ module tb_mshr;
       exp_trn_useful = 2'b00;
       pf_use_line_now = -1;
       alloc_line_now = '{-1, -1};
+      allocate_claims();
       for (int p = 0; p < 2; p++) begin
         exp_valid[p] = req_valid_s3[p];
         if (req_valid_s3[p]) evaluate(p);
@@ -1058,7 +1131,8 @@ module tb_mshr;
               src: -1,
               gstate: 2'd0,
               pf: 0,
-              used: 0
+              used: 0,
+              claim: 0
           };
           held[sm_req_thread]++;
           dem[sm_req_thread]++;
@@ -1096,7 +1170,7 @@ module tb_mshr;
           fail("bench drove a prefetch for a line whose fill has just left");
         if (pf_req_grant !== (why == 0))
           fail($sformatf("prefetch for line %h thread %0d grant %0d, reference refusal %b", l, t,
-                         pf_req_grant, why[4:0]));
+                         pf_req_grant, why[6:0]));
         if (why == 0) begin
           holder[l] = '{
               phase: 1,
@@ -1117,7 +1191,8 @@ module tb_mshr;
               src: -1,
               gstate: 2'd0,
               pf: 1,
-              used: 0
+              used: 0,
+              claim: 0
           };
           held[t]++;
           cov_pf_grant++;
@@ -1303,7 +1378,9 @@ module tb_mshr;
     // loads
     for (int p = 0; p < 2; p++) begin
       if (dq[p].size() > 0) begin
-        if (missable(dq[p][0].pa >> 6, cycle + 1)) begin
+        if (dq[p][0].at_claim >= 0 && claim_pick() != dq[p][0].at_claim) begin
+          // held until the claim is allocated in the next cycle
+        end else if (missable(dq[p][0].pa >> 6, cycle + 1)) begin
           drive_request(p, dq[p][0].thr, dq[p][0].pa, dq[p][0].size, dq[p][0].sign, dq[p][0].alloc,
                         sent, dq[p][0].rob);
           if (sent) void'(dq[p].pop_front());
@@ -1419,7 +1496,8 @@ module tb_mshr;
     pf_req_valid <= 1'b0;
     if (dpf_q.size() > 0) begin
       automatic bit sm_next = dsm_sent || (sm_req_valid && !sm_req_ready);
-      if ((!dpf_q[0].with_sm || sm_next) && (!dpf_q[0].with_load || p0_sent)) begin
+      if ((!dpf_q[0].with_sm || sm_next) && (!dpf_q[0].with_load || p0_sent) &&
+          (dpf_q[0].at_claim < 0 || claim_pick() == dpf_q[0].at_claim)) begin
         pf_req_valid <= 1'b1;
         pf_req_thread <= dpf_q[0].thr;
         pf_req_line <= dpf_q[0].line[LINE_W-1:0];
@@ -1483,8 +1561,8 @@ module tb_mshr;
     $display("tb_mshr: %s done at cycle %0d", name, cycle);
   endtask
 
-  task automatic push_pf(bit t, longint line, bit with_sm = 1'b0, bit with_load = 1'b0);
-    dpf_q.push_back('{thr: t, line: line, with_sm: with_sm, with_load: with_load});
+  task automatic push_pf(bit t, longint line, bit with_sm = 1'b0, bit with_load = 1'b0, int at_claim = -1);
+    dpf_q.push_back('{thr: t, line: line, with_sm: with_sm, with_load: with_load, at_claim: at_claim});
   endtask
 
   task automatic wait_pf_sent();
@@ -1495,8 +1573,34 @@ module tb_mshr;
     end
   endtask
 
-  task automatic push_load(int p, bit t, longint pa, int size, bit sign, int rob = -1);
-    dq[p].push_back('{thr: t, pa: pa, size: size, sign: sign, alloc: 1'b1, rob: rob});
+  task automatic push_load(int p, bit t, longint pa, int size, bit sign, int rob = -1, int at_claim = -1);
+    dq[p].push_back('{thr: t, pa: pa, size: size, sign: sign, alloc: 1'b1, rob: rob, at_claim: at_claim});
+  endtask
+
+  task automatic wait_quiet();
+    automatic int n = 0;
+    while (refused_age[0] > 0 || refused_age[1] > 0 || claim_left[0] > 0 || claim_left[1] > 0) begin
+      wait_cycles(1);
+      if (++n > 200) fail("windows and claims did not clear");
+    end
+  endtask
+
+  // one miss every third cycle, so none is refused when the count is reached
+  task automatic fill_thread(bit t, int count, longint first_line);
+    for (int n = 0; held[t] < count; n++) begin
+      if (n > 4 * MSHRS) fail($sformatf("thread %0d did not reach %0d MSHRs", t, count));
+      push_load(0, t, (first_line + longint'(n)) << 6, 3, 1'b0);
+      wait_cycles(3);
+    end
+  endtask
+
+  task automatic refuse_claimant(bit t, longint pa, int rob);
+    automatic int n = 0;
+    push_load(0, t, pa, 3, 1'b0, rob);
+    while (!(claim_left[t] > 0 && int'(claim_rob[t]) == rob)) begin
+      wait_cycles(1);
+      if (++n > 50) fail($sformatf("load at %h did not become the claimant of thread %0d", pa, t));
+    end
   endtask
 
   task automatic reset_knobs();
@@ -1787,8 +1891,8 @@ module tb_mshr;
       fail("prefetch refusals at the reserve and the cap not reached");
 
     // A prefetch of thread 0 is granted, then thread 1 is refused below its cap and opens its
-    // window. Once the MSHRs drain, thread 0's prefetch meets the window alone, and after it
-    // closes, a grant.
+    // window. Once thread 1's claim has ended and the MSHRs drain, thread 0's prefetch meets the
+    // window alone, and after it closes, a grant.
     reset_knobs();
     l2_lat = 2;
     l2_hold = 1'b1;
@@ -1801,7 +1905,7 @@ module tb_mshr;
     while (refused_age[1] == 0) wait_cycles(1);
     load_pct = 0;
     l2_hold = 1'b0;
-    while (refused_age[1] > 0 && (MSHRS - held[0] - held[1] - 1 < reserve(0) + reserve(1)))
+    while (refused_age[1] > 0 && (claim_left[1] > 0 || MSHRS - held[0] - held[1] - 1 < reserve(0) + reserve(1)))
       wait_cycles(1);
     if (refused_age[1] < 4) fail("window closed before the MSHRs drained");
     push_pf(1'b0, 64'h8c00_0000 >> 6);
@@ -1811,53 +1915,182 @@ module tb_mshr;
     drain("prefetch against the fair-share window");
     if (cov_pf_refused[PF_WINDOW] == 0) fail("prefetch refusal by the window alone not reached");
 
-    // floor, cap and fair share with the L2 stalled
-    reset_knobs();
-    l2_hold = 1'b1;
-    thread_mode = 1;
-    hot_pct = 0;
-    alloc_pct = 100;
-    load_pct = 100;
-    wait_cycles(40);
-    thread_mode = 0;
-    wait_cycles(40);
-    thread_mode = 2;
-    l2_hold = 1'b0;
-    wait_cycles(300);
-    load_pct = 0;
-    drain("quota");
-    if (cov_cap == 0 || cov_fair == 0 || cov_floor_only == 0)
-      fail("floor, cap or fair-share case not reached");
-
-    // The oldest refused load keeps the thread's next MSHR from a load far behind it, which
-    // reaches S3 every cycle, and takes it on its next visit. An older pipe 1 miss then goes
-    // before the pipe 0 miss of its cycle when one MSHR is left.
-    if (MSHRS == 16) begin
-      automatic longint claim_line = 64'h5100_0000 >> 6;
-      automatic int base_block, base_yield, base_rob;
+    // Floor, cap and fair share with the L2 stalled. Claims take most MSHRs that free while a
+    // window is open, so at 4 MSHRs a round can pass without a fair-share refusal, and the
+    // rounds repeat until every case is reached.
+    for (int round = 0; round < 8 && (cov_cap == 0 || cov_fair == 0 || cov_floor_only == 0); round++) begin
       reset_knobs();
+      l2_hold = 1'b1;
+      thread_mode = 1;
+      hot_pct = 0;
+      alloc_pct = 100;
+      load_pct = 100;
+      wait_cycles(40);
+      thread_mode = 0;
+      wait_cycles(40);
+      thread_mode = 2;
+      l2_hold = 1'b0;
+      wait_cycles(300);
+      load_pct = 0;
+      drain($sformatf("quota round %0d", round));
+    end
+    if (cov_cap == 0 || cov_fair == 0 || cov_floor_only == 0)
+      fail($sformatf("floor, cap or fair-share case not reached (%0d %0d %0d)", cov_floor_only, cov_cap,
+                     cov_fair));
+
+    // Thread 0 fills its cap with the L2 held and its claimant is refused at the cap, so both
+    // windows stay closed. The first MSHR the thread frees goes to the claimant's line, ahead of a
+    // younger miss of the thread in every cycle, and the GetS leaves before the claimant returns.
+    begin
+      automatic longint line_a = 64'h9100_0000 >> 6;
+      automatic int rob_a, base, n;
+      reset_knobs();
+      wait_quiet();
+      l2_hold = 1'b1;
+      fill_thread(1'b0, MSHRS - floor_now(), 64'h9000_0000 >> 6);
+      rob_a = int'(rob_next[0]);
+      refuse_claimant(1'b0, (line_a << 6) | 64'd8, rob_a);
+      base = cov_claim_alloc;
+      l2_hold = 1'b0;
+      for (n = 0; cov_claim_alloc == base; n++) begin
+        if (n > 200) fail("no claim allocated once the thread freed an MSHR");
+        if (dq[1].size() == 0) push_load(1, 1'b0, 64'h9200_0000, 3, 1'b0, (rob_a + 40) % 256);
+        wait_cycles(1);
+      end
+      if (!holder.exists(line_a) || !holder[line_a].claim || holder[line_a].thr != 1'b0)
+        fail("the freed MSHR did not go to the claimant's line");
+      for (n = 0; !line_out.exists(line_a); n++) begin
+        if (n > 200) fail("no GetS for the claimant's line");
+        wait_cycles(1);
+      end
+      base = cov_claim_return;
+      push_load(0, 1'b0, (line_a << 6) | 64'd8, 3, 1'b0, rob_a);
+      wait_cycles(4);
+      if (cov_claim_return == base) fail("the returning claimant did not merge into its MSHR");
+      drain("claim allocated while the claimant is away");
+    end
+
+    // loads of both threads to the claimant's line in the allocation cycle
+    begin
+      automatic longint line_b = 64'h9400_0000 >> 6;
+      automatic int rob_b, base, n;
+      reset_knobs();
+      wait_quiet();
+      l2_hold = 1'b1;
+      fill_thread(1'b0, MSHRS - floor_now(), 64'h9300_0000 >> 6);
+      rob_b = int'(rob_next[0]);
+      refuse_claimant(1'b0, (line_b << 6) | 64'd16, rob_b);
+      base = cov_claim_merge_now;
+      push_load(0, 1'b0, (line_b << 6) | 64'd40, 3, 1'b0, (rob_b + 3) % 256, 0);
+      push_load(1, 1'b1, (line_b << 6) | 64'd56, 2, 1'b1, -1, 0);
+      l2_hold = 1'b0;
+      for (n = 0; dq[0].size() > 0 || dq[1].size() > 0; n++) begin
+        if (n > 200) fail("loads for the claim allocation cycle never issued");
+        wait_cycles(1);
+      end
+      wait_cycles(2);
+      if (cov_claim_merge_now - base != 2)
+        fail($sformatf("%0d of 2 loads merged in the claim allocation cycle", cov_claim_merge_now - base));
+      drain("merges in the claim allocation cycle");
+    end
+
+    // Thread 1 allocates the claimant's line, which ends the claim with no allocation. A younger
+    // load refused later becomes the claimant and takes the thread's next free MSHR.
+    begin
+      automatic longint line_c = 64'h9600_0000 >> 6;
+      automatic longint line_d = 64'h9700_0000 >> 6;
+      automatic int rob_c, base, n;
+      reset_knobs();
+      wait_quiet();
+      l2_hold = 1'b1;
+      fill_thread(1'b0, MSHRS - floor_now(), 64'h9500_0000 >> 6);
+      rob_c = int'(rob_next[0]);
+      refuse_claimant(1'b0, line_c << 6, rob_c);
+      base = cov_claim_held;
+      push_load(1, 1'b1, (line_c << 6) | 64'd24, 3, 1'b0);
+      for (n = 0; cov_claim_held == base; n++) begin
+        if (n > 50) fail("the claim did not find its line held");
+        wait_cycles(1);
+      end
+      if (!holder.exists(line_c) || holder[line_c].thr != 1'b1 || holder[line_c].claim)
+        fail("the claimant's line is not held by thread 1's miss alone");
+      wait_cycles(3);
+      refuse_claimant(1'b0, line_d << 6, (rob_c + 5) % 256);
+      base = cov_claim_alloc;
+      l2_hold = 1'b0;
+      for (n = 0; cov_claim_alloc == base; n++) begin
+        if (n > 200) fail("no claim allocated after the held line ended the first claim");
+        wait_cycles(1);
+      end
+      if (!holder.exists(line_d) || !holder[line_d].claim || holder[line_d].thr != 1'b0)
+        fail("the freed MSHR did not go to the younger claimant's line");
+      drain("claim ended by its line held");
+    end
+
+    // Thread u fills its cap and thread t its floor. A miss of t is then refused below its cap
+    // and opens its window, and u's claimant is refused at its cap. As u frees MSHRs, t's claims
+    // take them while u holds N/2 or more, until both claims can be allocated in one cycle, where
+    // u must go first because t was allocated last. Each thread plays u once. The floor is raised
+    // at 16 MSHRs so that u reaches N/2 - 1 within the 16 cycles of its claim.
+    mshr_floor = (MSHRS >= 16) ? 4'd6 : 4'd1;
+    for (int first = 0; first < 2; first++) begin
+      automatic bit u = 1'(first);
+      automatic bit t = !u;
+      automatic longint base_pa = 64'h9800_0000 + longint'(first) * 64'h10_0000;
+      automatic int rob_t, base, n;
+      reset_knobs();
+      wait_quiet();
+      l2_hold = 1'b1;
+      fill_thread(u, MSHRS - floor_now(), base_pa >> 6);
+      fill_thread(t, floor_now(), (base_pa + 64'h1_0000) >> 6);
+      rob_t = int'(rob_next[t]);
+      refuse_claimant(t, base_pa + 64'h2_0000, rob_t);
+      refuse_claimant(u, base_pa + 64'h3_0000, int'(rob_next[u]));
+      if (refused_age[t] == 0 || refused_age[u] != 0) fail("windows not set up for the claim order");
+      base = cov_claim_pick[u];
+      l2_hold = 1'b0;
+      for (n = 1; cov_claim_pick[u] == base; n++) begin
+        if (n > 100) fail($sformatf("thread %0d's claim never went first", u));
+        if (dq[1].size() == 0)
+          push_load(1, t, base_pa + 64'h4_0000 + longint'(n) * 64, 3, 1'b0, (rob_t + n) % 256);
+        wait_cycles(1);
+      end
+      drain($sformatf("claims of both threads, thread %0d first", u));
+    end
+    if (cov_claim_pick[0] == 0 || cov_claim_pick[1] == 0)
+      fail("claim order not reached for both threads");
+
+    // As above with thread 0 at its cap and thread 1 at its floor, thread 1's claim takes the
+    // first free MSHR and thread 0's waits until it holds fewer than N/2. A thread 1 prefetch in
+    // that cycle then fails only for the claim allocation. At 4 MSHRs the reserve refuses it too.
+    if (MSHRS == 16) begin
+      automatic int base, n;
+      reset_knobs();
+      wait_quiet();
+      l2_hold = 1'b1;
+      fill_thread(1'b0, MSHRS - floor_now(), 64'h9a00_0000 >> 6);
+      fill_thread(1'b1, floor_now(), 64'h9b00_0000 >> 6);
+      refuse_claimant(1'b1, 64'h9c00_0000, int'(rob_next[1]));
+      refuse_claimant(1'b0, 64'h9d00_0000, int'(rob_next[0]));
+      push_pf(1'b1, 64'h9e00_0000 >> 6, 1'b0, 1'b0, 0);
+      base = cov_pf_refused[PF_CLAIM_ALLOC];
+      l2_hold = 1'b0;
+      wait_pf_sent();
+      wait_cycles(1);
+      if (cov_pf_refused[PF_CLAIM_ALLOC] == base)
+        fail("prefetch in a claim allocation cycle not refused by the allocation alone");
+      drain("prefetch in a claim allocation cycle");
+    end
+    mshr_floor = (MSHRS >= 16) ? 4'd4 : 4'd1;
+
+    // An older pipe 1 miss goes before the pipe 0 miss of its cycle when one MSHR is left.
+    if (MSHRS == 16) begin
+      automatic int base_yield, base_rob;
+      reset_knobs();
+      wait_quiet();
       l2_lat = 60;
-      while (refused_age[0] > 0 || refused_age[1] > 0) wait_cycles(1);
-      base_block = cov_claim_block;
       base_yield = cov_claim_yield;
       base_rob = int'(rob_next[0]);
-      for (int n = 0; held[0] < MSHRS - floor_now(); n++) begin
-        if (dq[n%2].size() == 0) push_load(n % 2, 1'b0, 64'h5000_0000 + longint'(n) * 64, 3, 1'b0, (base_rob + n % 16) % 256);
-        wait_cycles(1);
-      end
-      while (!holder.exists(claim_line)) begin
-        if (dq[0].size() == 0) push_load(0, 1'b0, claim_line << 6, 3, 1'b0, (base_rob + 20) % 256);
-        if (dq[1].size() == 0) push_load(1, 1'b0, 64'h5200_0000 + longint'(cycle % 4) * 64, 3, 1'b0, (base_rob + 40) % 256);
-        wait_cycles(1);
-        for (int n = 0; n < 7 && !holder.exists(claim_line) && cov_claim_block == base_block; n++) begin
-          if (dq[1].size() == 0) push_load(1, 1'b0, 64'h5200_0000 + longint'(cycle % 4) * 64, 3, 1'b0, (base_rob + 40) % 256);
-          wait_cycles(1);
-        end
-      end
-      if (cov_claim_block == base_block) fail("no load refused behind the oldest refused load");
-      drain("claim of the oldest refused load");
-      base_rob = int'(rob_next[0]);
-
       for (int n = 0; held[0] < MSHRS - floor_now() - 1; n++) begin
         push_load(0, 1'b0, 64'h5300_0000 + longint'(n) * 64, 3, 1'b0, (base_rob + n % 16) % 256);
         wait_cycles(3);
@@ -1989,8 +2222,13 @@ module tb_mshr;
         cov_pf_held_mshr, cov_pf_held_fb, cov_pf_held_pipe, cov_pf_refused[PF_SM],
         cov_pf_refused[PF_RESERVE], cov_pf_refused[PF_RESERVE|PF_CAP], cov_pf_refused[PF_WINDOW],
         cov_cap_closed);
-    $display("tb_mshr: claim refusals %0d, pipe 0 gave way %0d, claim moved %0d, prefetches refused by a claim %0d",
-             cov_claim_block, cov_claim_yield, cov_claim_move, cov_pf_refused[PF_CLAIM]);
+    $display(
+        "tb_mshr: claims allocated %0d, merged in the allocation cycle %0d, merged later %0d, found held %0d, moved %0d",
+        cov_claim_alloc, cov_claim_merge_now, cov_claim_return, cov_claim_held, cov_claim_move);
+    $display(
+        "tb_mshr: both claims ready, thread 0 first %0d, thread 1 first %0d, pipe 0 gave way %0d, prefetches refused by a claim %0d, by a claim allocation alone %0d",
+        cov_claim_pick[0], cov_claim_pick[1], cov_claim_yield, cov_pf_refused[PF_CLAIM],
+        cov_pf_refused[PF_CLAIM_ALLOC]);
     $display("PASS %s", NAME);
     $finish;
   end
