@@ -1398,6 +1398,56 @@ directed case is not reached. ``lw_mshr_checker`` adds ``a_floor_reserves_free``
 MSHRs cover both floor reserves in every cycle until MSHR_FLOOR is written),
 ``a_prefetch_gets_only`` and ``a_prefetch_grant_alone``.
 
+The same model holds the claim of the interface specification (section MSHR accounting).
+At the start of each cycle it ends a standing claim whose line an MSHR or fill buffer
+holds. Otherwise it allocates the claimant's line in the first MSHR that the floor and cap
+rules leave to the thread, before it judges either pipe. That MSHR counts as a demand MSHR
+in the occupancy check. Its acquire must be a GetS for the line with ``pf_sent`` low, and no
+training event is raised for it. Misses to the line in the same cycle merge into it. When
+both threads' claims are ready, the thread not allocated last goes first, and every
+prefetch request of an allocation cycle is refused. Refusals in a cycle whose claim has just
+been allocated start a new claim. The pipe 0 yield to an older pipe 1 miss is modelled and
+checked on its own, since it does not depend on a claim.
+
+We read three points of the rule as follows, and the RTL behaves the same in both benches:
+
+* The allocation carries no access, so its acquire address is the line address with
+  offset zero, as for a prefetch.
+* A line is found held when an MSHR or fill buffer allocated in an earlier cycle holds it.
+  The claim still stands for the Prefetch rule in that cycle.
+* Before the first claim allocation after reset, thread 0 goes first.
+
+Directed phases check the claim as listed below. Each fails when its event is not counted.
+
+=========================== ==================================================================
+Phase                       Scenario and check
+=========================== ==================================================================
+claim while away            thread 0 fills its cap with the L2 held and its claimant is
+                            refused at the cap. A younger miss of the thread reaches S3 in
+                            every cycle. The first MSHR that the thread frees must go to the
+                            claimant's line, and its GetS must leave before the claimant is
+                            issued again and merges
+merge in allocation cycle   loads of both threads to the claimant's line reach S3 in the
+                            allocation cycle, and both must merge
+claim ended by a held line  thread 1 allocates the claimant's line, which must end the claim
+                            with no allocation. A younger load refused later must become the
+                            claimant and take the thread's next free MSHR
+claim order                 one thread fills its cap and the other its floor, so that both
+                            claims become ready in one cycle after the second thread's claims
+                            have taken the freed MSHRs. The first thread must go first. Each
+                            thread plays the first role once
+prefetch in allocation      a thread 1 prefetch in the cycle of thread 0's claim allocation
+                            must be refused for that allocation alone (16 MSHRs only, because
+                            at 4 MSHRs the reserve refuses it as well)
+=========================== ==================================================================
+
+The claim order and prefetch phases raise MSHR_FLOOR to 6 at 16 MSHRs, so that the thread
+at its cap drops below N/2 within the 16 cycles of its claim. Because claims take most MSHRs
+that free while a window is open, the quota phase is repeated until a fair-share refusal is
+seen, at most 8 times. A prefetch request refused only because its thread's claim stands is
+counted but not required. It can happen only in a cycle in which the claim finds its line
+held, because an unheld claim that the rules allow is allocated at once.
+
 Three deliberate test bugs, each applied to a copy of ``rtl/mshr`` and never to the
 product, were run in ``tb_mshr`` and each made it fail:
 
