@@ -1342,6 +1342,70 @@ oldest uncommitted one, the limit of the interface specification. ``random_a2_s6
 kept in the test list for the seed on which that limit was found missing. The README gives
 the counts of the last ``make regress``.
 
+LSQ unit testbench
+------------------
+
+``tb_lsq`` drives ``lw_lsq`` alone and checks its dispatch, S1 and S3, store response,
+commit, hand-off and order violation outputs every cycle against a model written from the
+interface specification and the microarchitecture note (sections LSQ and load pipes,
+Ordering notifications and Commit order). Two instances run, one with the default queues
+and one with four LQ and four SQ entries per thread, so that wrap and full cases come
+often. Each runs 14,000 cycles of weighted-random traffic in phases with two resets in
+the middle, and then the directed cases.
+
+The model keeps a flag and a held hazard per load:
+
+* The store search flags at once the oldest younger load of the thread that has recorded
+  an overlapping address and is not in S2 in the search cycle.
+* A notification is applied in its cycle and the next. It matches loads in ISSUED or
+  DONE and loads in S2 of either pipe, when an older load of the thread is not performed.
+* A matched load in DONE is flagged at once. A matched load without its value takes a
+  hazard, which a data answer in the same cycle or later turns into a flag and a replay,
+  miss or exception answer drops.
+* A load waiting for its late answer takes the hazard from the drain and atomic sources
+  only, and its late answer turns it into a flag. Eviction and probe are ignored.
+* A flagged load must be reported once on the order violation port in the cycle the model
+  expects, and its commit is refused together with the younger slots of its thread.
+
+From cycle 11,000 to 13,000 each source notifies in 12 percent of the cycles, and more
+loads are answered miss or with an exception. Late answers come within 4 cycles in the
+first half of that phase and within 40 in the second.
+
+The held hazard cases reset the block for each case. Thread 0 holds an older load that is
+never issued and a younger load Y, which is in S2 in cycle 0 and is answered in cycle 3.
+After a miss, the late answer comes 1 or 4 cycles later. One notification of one source
+names Y's line in cycle d, from cycle -2 to 6, or to 2 cycles after the late answer. There
+are 192 cases, and the number of reports must match the table.
+
+========================== ===================================================
+Answer of Y                Y is reported when
+========================== ===================================================
+data                       d is -1 or later
+replay or exception        never
+miss, eviction or probe    d is the cycle of the late answer or later
+miss, drain or atomic      d is 3 or later
+========================== ===================================================
+
+For the ordering rules the bench fails at its end when any of these counts is zero:
+
+* store-load violations found in an entry and in S2
+* loads flagged at once by a notification, and by its second cycle
+* hazards dropped by a replay, by a miss and by an exception answer
+* held hazards flagged by a data answer and by a late answer
+* waiting loads that ignored an eviction, ignored a probe, took a drain notification and
+  took an atomic notification
+
+A drain or atomic notification of cycle 2 is applied again in cycle 3, where Y is answered
+miss. We take that answer to drop the hazard, because the microarchitecture note lets an
+answer decide the hazard of a notification in the answer's own cycle, and count Y as
+waiting from cycle 4. The block agrees. In the same way a probe in the cycle of the late
+answer flags Y in the next cycle, when Y is in DONE.
+
+A copy of the tree from before the held hazard rule, run with this bench, failed in cycle
+4 of the random traffic, where an issued load was reported at once. With the directed cases
+moved ahead of the traffic, it failed on a load named by an eviction while in S2 and then
+answered replay. The copy is not kept.
+
 Stride prefetcher tests
 -----------------------
 
@@ -1526,6 +1590,9 @@ Not covered yet
   apart at the ports from a probe that takes the same dirty line from the cache, because
   both answer ProbeAckData. It is checked only for its consequences (no ReleaseData
   afterwards and the final image).
+* The held hazard cases of ``tb_lsq`` run on thread 0 with one notification at a time.
+  Thread 1 and several notifications of one line in one cycle are reached only in its
+  random traffic.
 * Line, branch and functional coverage are collected only in the Verilator runs of
   ``make test``. The simulator runs collect none.
 * Line coverage counts source lines of procedural blocks and branch coverage the arms of

@@ -299,6 +299,7 @@ module lsq_bench #(
     int          state;
     logic [43:0] pa;
     logic        flag;
+    logic        hazard;  // notified before its value, decided by its answer
     logic        reported;
     logic        busy;
     logic        exc;
@@ -427,6 +428,10 @@ module lsq_bench #(
   int                        k_busy;
   int                        k_flush;
   int                        k_ntf;
+  int                        k_rsp_data;
+  int                        k_rsp_miss;
+  int                        k_rsp_exc;
+  int                        k_late_span;
   int                        k_misuse;
   int                        k_disp_thread_only;
 
@@ -443,6 +448,13 @@ module lsq_bench #(
   int                        n_viol_s2;
   int                        n_ntf_flag;
   int                        n_ntf_second;
+  int                        n_haz_replay;
+  int                        n_haz_miss;
+  int                        n_haz_exc;
+  int                        n_haz_data;
+  int                        n_haz_late;
+  int                        n_wait_ignore      [2];  // eviction, probe
+  int                        n_wait_take        [2];  // drain, atomic
   int                        n_ordv;
   int                        n_flush;
   int                        n_csb_stall;
@@ -567,13 +579,14 @@ module lsq_bench #(
       $display("thread %0d LQ head %0d", t, lq_head[t]);
       for (int i = 0; i < lq[t].size(); i++)
       $display(
-          "  ld seq %0d idx %0d rob %0d state %0d pa %h flag %b rep %b num %0d stb %0d",
+          "  ld seq %0d idx %0d rob %0d state %0d pa %h flag %b hazard %b rep %b num %0d stb %0d",
           lq[t][i].seq,
           lq[t][i].idx,
           lq[t][i].rob,
           lq[t][i].state,
           lq[t][i].pa,
           lq[t][i].flag,
+          lq[t][i].hazard,
           lq[t][i].reported,
           lq[t][i].num,
           lq[t][i].st_before
@@ -694,6 +707,10 @@ module lsq_bench #(
     k_busy             = 10;
     k_flush            = 1;
     k_ntf              = 3;
+    k_rsp_data         = 55;
+    k_rsp_miss         = 20;
+    k_rsp_exc          = 3;
+    k_late_span        = 20;
     k_misuse           = 2;
     k_disp_thread_only = -1;
     if (c >= 1000 && c < 2000) begin
@@ -718,6 +735,13 @@ module lsq_bench #(
     end else if (c >= 9000 && c < 10000) begin
       k_ntf   = 20;
       k_flush = 3;
+    end else if (c >= 11000 && c < 13000) begin
+      // held hazards: notifications often meet loads between S2 and their answers
+      k_ntf       = 12;
+      k_rsp_data  = 35;
+      k_rsp_miss  = 30;
+      k_rsp_exc   = 12;
+      k_late_span = (c < 12000) ? 4 : 40;
     end
   endtask
 
@@ -1554,11 +1578,16 @@ module lsq_bench #(
     end
 
     // notifications of this cycle and the cycle before
+    // A performed load is flagged at once. A load without its value only takes a hazard,
+    // which its answer below turns into a flag or drops. A load waiting for its late
+    // answer takes the hazard from the drain and atomic sources only.
     for (int t = 0; t < 2; t++) begin
       for (int i = 0; i < lq[t].size(); i++) begin
         bit older_unperf;
         bit hit_now;
         bit hit_prev;
+        bit hit_src[4];
+        bit waiting;
         if ((lq[t][i].state == LD_IDLE || lq[t][i].state == LD_FAULT) && !in_s2[t][i]) continue;
         older_unperf = 1'b0;
         for (int j = 0; j < i; j++)
@@ -1567,18 +1596,31 @@ module lsq_bench #(
         hit_now  = 1'b0;
         hit_prev = 1'b0;
         for (int n = 0; n < 4; n++) begin
-          if (ntf_valid[n] && ntf_thread_mask[2*n+t] && ntf_line[n*LINE_W+:LINE_W] == eff_pa[t][i][43:6])
-            hit_now = 1'b1;
-          if (ntf_prev_valid[n] && ntf_prev_mask[2*n+t] && ntf_prev_line[n*LINE_W+:LINE_W] == eff_pa[t][i][43:6])
-            hit_prev = 1'b1;
+          bit now;
+          bit prev;
+          now        = ntf_valid[n] && ntf_thread_mask[2*n+t] && ntf_line[n*LINE_W+:LINE_W] == eff_pa[t][i][43:6];
+          prev       = ntf_prev_valid[n] && ntf_prev_mask[2*n+t] &&
+                       ntf_prev_line[n*LINE_W+:LINE_W] == eff_pa[t][i][43:6];
+          hit_src[n] = now || prev;
+          hit_now    = hit_now || now;
+          hit_prev   = hit_prev || prev;
         end
-        if (hit_now || hit_prev) begin
+        if (!hit_now && !hit_prev) continue;
+        waiting = lq[t][i].state == LD_WAIT && !in_s2[t][i];
+        if (lq[t][i].state == LD_DONE && !in_s2[t][i]) begin
           if (!lq[t][i].flag && !flag_new[t][i]) begin
             n_ntf_flag++;
             if (!hit_now) n_ntf_second++;
           end
           flag_new[t][i] = 1'b1;
-        end
+        end else if (waiting) begin
+          bit quiet;
+          quiet = !lq[t][i].flag && !flag_new[t][i] && !lq[t][i].hazard;
+          for (int n = 0; n < 2; n++)
+          if (quiet && hit_src[n] && !hit_src[LW_NTF_DRAIN] && !hit_src[LW_NTF_ATOMIC]) n_wait_ignore[n]++;
+          for (int n = 0; n < 2; n++) if (quiet && hit_src[LW_NTF_DRAIN+n]) n_wait_take[n]++;
+          if (hit_src[LW_NTF_DRAIN] || hit_src[LW_NTF_ATOMIC]) lq[t][i].hazard = 1'b1;
+        end else lq[t][i].hazard = 1'b1;
       end
     end
     ntf_prev_valid = ntf_valid;
@@ -1596,21 +1638,29 @@ module lsq_bench #(
           LW_RSP_REPLAY: begin
             lq[t][i].state = LD_IDLE;
             lq[t][i].busy  = 1'b0;
+            if (lq[t][i].hazard && !lq[t][i].flag && !flag_new[t][i]) n_haz_replay++;
           end
           LW_RSP_MISS: begin
             lq[t][i].state = LD_WAIT;
-            late_q.push_back('{due: cyc + 2 + rnd(20), thread: t, seq: lq[t][i].seq});
+            late_q.push_back('{due: cyc + 2 + rnd(k_late_span), thread: t, seq: lq[t][i].seq});
+            if (lq[t][i].hazard && !lq[t][i].flag && !flag_new[t][i]) n_haz_miss++;
           end
           LW_RSP_EXC: begin
             lq[t][i].state = LD_FAULT;
             lq[t][i].busy  = 1'b0;
             lq[t][i].exc   = 1'b1;
+            if (lq[t][i].hazard && !lq[t][i].flag && !flag_new[t][i]) n_haz_exc++;
           end
           default: begin
             lq[t][i].state = LD_DONE;
             lq[t][i].busy  = 1'b0;
+            if (lq[t][i].hazard) begin
+              if (!lq[t][i].flag && !flag_new[t][i]) n_haz_data++;
+              flag_new[t][i] = 1'b1;
+            end
           end
         endcase
+        lq[t][i].hazard = 1'b0;
       end
     end
     if (late_valid && late_kind == LW_LATE_ATOMIC) begin
@@ -1625,6 +1675,11 @@ module lsq_bench #(
       i = find_ld_idx(t, late_lq_idx);
       lq[t][i].state = LD_DONE;
       lq[t][i].busy = 1'b0;
+      if (lq[t][i].hazard) begin
+        if (!lq[t][i].flag && !flag_new[t][i]) n_haz_late++;
+        flag_new[t][i] = 1'b1;
+      end
+      lq[t][i].hazard = 1'b0;
       for (int q = 0; q < late_q.size(); q++) begin
         if (late_q[q].thread == t && late_q[q].seq == lq[t][i].seq) begin
           late_q.delete(q);
@@ -1651,7 +1706,10 @@ module lsq_bench #(
         else begin
           int r;
           r = rnd(100);
-          kind = (r < 55) ? LW_RSP_DATA : (r < 75) ? LW_RSP_MISS : (r < 97) ? LW_RSP_REPLAY : LW_RSP_EXC;
+          if (r < k_rsp_data) kind = LW_RSP_DATA;
+          else if (r < k_rsp_data + k_rsp_miss) kind = LW_RSP_MISS;
+          else if (r < 100 - k_rsp_exc) kind = LW_RSP_REPLAY;
+          else kind = LW_RSP_EXC;
         end
         rsp_q.push_back('{due: cyc + 3, pipe: p, thread: s2[p].thread, seq: s2[p].seq,
                         kind: kind});
@@ -1816,6 +1874,7 @@ module lsq_bench #(
           ld.state     = LD_IDLE;
           ld.pa        = '0;
           ld.flag      = 1'b0;
+          ld.hazard    = 1'b0;
           ld.addr_cyc  = -1;
           ld.reported  = 1'b0;
           ld.busy      = 1'b0;
@@ -1995,6 +2054,98 @@ module lsq_bench #(
     exc_case(0, 1'b0, 1'b0, 1'b1);
     exc_case(0, 1'b1, 1'b0, 1'b1);
     exc_case(2, 1'b0, 1'b1, 1'b1);
+  endtask
+
+  // HELD HAZARD CASES
+  // Thread 0 holds an older load C that is never issued and a younger load Y to line
+  // NTF_PA. Y is in S2 in cycle 0 and answered in cycle 3, and after a miss its late answer
+  // comes in cycle 3 + late. One notification of a single source names Y's line in cycle d.
+  localparam logic [43:0] NTF_PA = 44'h7a0028;
+
+  int n_ntf_case;
+
+  // Reports due under the held hazard rule, counted from the timeline above
+  function automatic bit ntf_case_report(logic [1:0] kind, int source, int d, int late);
+    if (d < -1) return 1'b0;
+    case (kind)
+      LW_RSP_DATA: return 1'b1;
+      LW_RSP_MISS: begin
+        if (source == LW_NTF_DRAIN || source == LW_NTF_ATOMIC) return d >= 3;
+        return d >= 3 + late;
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic ntf_case(logic [1:0] kind, int source, int d, int late);
+    int         c_idx;
+    int         y_idx;
+    logic [7:0] rob;
+    logic [7:0] y_rob;
+    int         last;
+    bit         expect_report;
+
+    run_reset(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    drive_idle();
+    exc_rob        = 8'(rnd(256));
+    exc_reports    = 0;
+    exc_report_rob = 8'd0;
+    exc_dispatch_load(c_idx, rob);
+    exc_dispatch_load(y_idx, y_rob);
+    exc_wait(3);
+
+    last = (d > 3 + late) ? d : 3 + late;
+    for (int c = -3; c <= last + 6; c++) begin
+      if (c == 0) begin
+        pipe_addr_valid_s2[0]             = 1'b1;
+        pipe_addr_thread_s2[0]            = 1'b0;
+        pipe_addr_lq_idx_s2[LQ_IDX_W-1:0] = y_idx[LQ_IDX_W-1:0];
+        pipe_addr_pa_s2[PA_W-1:0]         = NTF_PA;
+        pipe_addr_size_s2[1:0]            = LW_SIZE_D;
+      end
+      if (c == 3) begin
+        ld_rsp_valid[0]             = 1'b1;
+        ld_rsp_thread[0]            = 1'b0;
+        ld_rsp_lq_idx[LQ_IDX_W-1:0] = y_idx[LQ_IDX_W-1:0];
+        ld_rsp_kind[1:0]            = kind;
+      end
+      if (kind == LW_RSP_MISS && c == 3 + late) begin
+        late_valid  = 1'b1;
+        late_kind   = LW_LATE_LOAD;
+        late_thread = 1'b0;
+        late_lq_idx = y_idx[LQ_IDX_W-1:0];
+      end
+      if (c == d) begin
+        ntf_valid[source]               = 1'b1;
+        ntf_line[source*LINE_W+:LINE_W] = NTF_PA[43:6];
+        ntf_thread_mask[2*source+:2]    = 2'b01;
+      end
+      exc_next();
+    end
+
+    expect_report = ntf_case_report(kind, source, d, late);
+    if (exc_reports != int'(expect_report) || (expect_report && exc_report_rob !== y_rob))
+      fail($sformatf(
+           "held hazard case: answer %0d late %0d source %0d at cycle %0d: %0d reports (rob %0d), expected %0d for rob %0d",
+           kind, late, source, d, exc_reports, exc_report_rob, expect_report, y_rob
+           ));
+    n_ntf_case++;
+  endtask
+
+  task automatic run_ntf_cases();
+    logic [1:0] kinds[4] = '{LW_RSP_DATA, LW_RSP_REPLAY, LW_RSP_EXC, LW_RSP_MISS};
+    foreach (kinds[k]) begin
+      for (int source = 0; source < 4; source++) begin
+        if (kinds[k] == LW_RSP_MISS) begin
+          for (int late = 1; late <= 4; late += 3)
+          for (int d = -2; d <= late + 5; d++) ntf_case(kinds[k], source, d, late);
+        end else begin
+          for (int d = -2; d <= 6; d++) ntf_case(kinds[k], source, d, 1);
+        end
+      end
+    end
   endtask
 
   // REFUSED HAND-OFF CASE
@@ -2224,6 +2375,13 @@ module lsq_bench #(
     n_viol_s2 = 0;
     n_ntf_flag = 0;
     n_ntf_second = 0;
+    n_haz_replay = 0;
+    n_haz_miss = 0;
+    n_haz_exc = 0;
+    n_haz_data = 0;
+    n_haz_late = 0;
+    n_wait_ignore = '{0, 0};
+    n_wait_take = '{0, 0};
     n_ordv = 0;
     n_flush = 0;
     n_csb_stall = 0;
@@ -2287,6 +2445,8 @@ module lsq_bench #(
     end
 
     run_exc_cases();
+    n_ntf_case = 0;
+    run_ntf_cases();
 
     // SCENARIO COVERAGE
     $display(
@@ -2305,6 +2465,12 @@ module lsq_bench #(
              n_cmt_st_older, n_cmt_st_held, n_cmt_ld_held);
     $display("tb_lsq %s: loads with an exception %0d, excepted load cases %0d", NAME, n_ld_fault,
              n_exc_case);
+    $display(
+        "tb_lsq %s: hazard dropped by replay %0d miss %0d exception %0d, flagged by data %0d late %0d",
+        NAME, n_haz_replay, n_haz_miss, n_haz_exc, n_haz_data, n_haz_late);
+    $display("tb_lsq %s: held hazard cases %0d", NAME, n_ntf_case);
+    $display("tb_lsq %s: waiting load ignored eviction %0d probe %0d, took drain %0d atomic %0d", NAME,
+             n_wait_ignore[0], n_wait_ignore[1], n_wait_take[0], n_wait_take[1]);
     if (n_isolation == 0) fail("no cycle with thread 1 stalled and thread 0 dispatching");
     if (n_rule_refusal == 0) fail("no slot refused by the older-slot rule");
     if (n_fwd_full == 0 || n_fwd_partial == 0 || n_fwd_none == 0 || n_fwd_youngest == 0)
@@ -2313,6 +2479,10 @@ module lsq_bench #(
     if (n_wrap_fwd == 0) fail("no forward from a committed store across a ROB wrap");
     if (n_viol_entry == 0 || n_viol_s2 == 0) fail("store-load violation case missed");
     if (n_ntf_flag == 0 || n_ntf_second == 0) fail("notification case missed");
+    if (n_haz_replay == 0 || n_haz_miss == 0 || n_haz_exc == 0) fail("no hazard dropped by each answer kind");
+    if (n_haz_data == 0 || n_haz_late == 0) fail("no held hazard flagged by a data and a late answer");
+    if (n_wait_ignore[0] == 0 || n_wait_ignore[1] == 0) fail("no waiting load met an eviction and a probe");
+    if (n_wait_take[0] == 0 || n_wait_take[1] == 0) fail("no waiting load took a drain and an atomic notification");
     if (n_ordv == 0 || n_flush == 0) fail("no order report or flush");
     if (n_csb_stall == 0 || n_csb_take == 0) fail("no CSB back-pressure");
     if (n_csb_pass == 0) fail("no CSB offer passed a refused head");
