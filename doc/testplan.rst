@@ -106,6 +106,12 @@ each thread or a virtual core writes. It predicts or checks the following.
   older overlapping store still in the SQ, or a committed store of the thread not yet known
   to be written). Writes by an SC or AMO of the other thread are not counted as stores, so
   they require no report.
+* Report rules. With ``+report_rules`` a load still in the pipe when it is reported is taken
+  to have read its line for the hazard case, because its answer is not known yet. The answer
+  of that issue then decides. A replay, miss or exception fails the run unless the report was
+  already a store-load violation, since such a load has no value. The core model holds its
+  flush until that answer. A report whose issue an older flush or a trap cancels first cannot
+  be judged, and the model prints the count of these at the end of the run.
 * Shared locations. Words written by another thread or by a virtual core are monotonic
   counters with one writer. Loads of them are checked for CoRR at commit and must not
   return a value that was never made visible. Litmus tests check their own outcome sets.

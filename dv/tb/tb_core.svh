@@ -16,6 +16,8 @@ class tb_pend;
   tb_op fwd_store;
   bit fwd_ok;
   int csb_bytes;       // bytes committed by the thread and not known to be written
+  int report_cycle = -1;  // an order report named the load while this issue was in the pipe
+  string report_what;
 endclass
 
 class tb_report_wait;
@@ -137,6 +139,8 @@ class tb_core;
   int last_ordv_rob[2];
   int hazard_marks[2];       // loads the ordering rule required to be reported
   int hazard_reports[2];     // reports that named such a load
+  int pipe_reports[2];       // reports of a load in the pipe whose issue was answered data
+  int unjudged_reports[2];   // reports of a load in the pipe whose issue was flushed first
   tb_report_wait report_waits[$];  // reports waiting for a line event
   tb_op rep_op[$];           // recent reports not yet explained
   longint unsigned rep_line[$];
@@ -238,6 +242,7 @@ class tb_core;
       misses[t] = 0; stalls[t] = 0; rsp_data[t] = 0; rsp_total[t] = 0;
       atomics[t] = 0; sc_fails[t] = 0; sc_must_fail[t] = 0;
       hazard_marks[t] = 0; hazard_reports[t] = 0;
+      pipe_reports[t] = 0; unjudged_reports[t] = 0;
     end
   endfunction
 
@@ -392,6 +397,11 @@ class tb_core;
     if (r.squashed_at >= 0) begin
       if (s_ld_rsp_valid[p] && r.squashed_at < cycle)
         fail($sformatf("load response on pipe %0d for T%0d rob %0d flushed in cycle %0d", p, op.thr, s_ld_rsp_rob[p*8 +: 8], r.squashed_at));
+      if (r.report_cycle >= 0) begin
+        unjudged_reports[op.thr]++;
+        $display("core model %0d: report of cycle %0d not judged, its issue of cycle %0d was flushed in cycle %0d: %s",
+                 cycle, r.report_cycle, r.issue_cycle, r.squashed_at, r.report_what);
+      end
       return;
     end
     op.in_pipe = 0;
@@ -412,6 +422,7 @@ class tb_core;
       op.first_cause = cause;
     end
     check_kind(r, kind, cause, 1);
+    if (r.report_cycle >= 0) judge_pipe_report(r, kind, cause);
     if (op.addr_issue < 0 && kind != LW_RSP_EXC && !(kind == LW_RSP_REPLAY && cause == LW_RPL_TLB_MISS))
       op.addr_issue = r.issue_cycle;
     if (cov_on) cov_push(CE_LOAD, op, fwd_outcome(r, kind, cause), kind, cause, r.issue_cycle);
@@ -878,11 +889,12 @@ class tb_core;
   // A load that read its line while an older load had not, and a line event that may fall
   // between the two. Event windows are wide because the ports show evictions and the other
   // thread's writes only after the fact.
-  function bit hazard_window(tb_op ld, output int read_at, output int last_open);
+  function bit hazard_window(tb_op ld, output int read_at, output int last_open, output tb_pend pipe_read);
     tb_op_q older;
     tb_pend r;
     longint unsigned line;
     line = ld.pa >> 6;
+    pipe_read = null;
     r = live_pend(ld, 0);
     if (ld.has_value) begin
       read_at = ld.value_issue;
@@ -893,6 +905,7 @@ class tb_core;
     end else if (r != null && r.exp_exc < 0) begin
       read_at = r.issue_cycle;
       older = older_without_value(ld);
+      pipe_read = r;
     end else return 0;
     if (older.size() == 0) return 0;
     last_open = -1;
@@ -920,11 +933,11 @@ class tb_core;
     return 0;
   endfunction
 
-  function bit hazard_case(tb_op ld, output bit later, output int read_at, output int last_open);
+  function bit hazard_case(tb_op ld, output bit later, output int read_at, output int last_open, output tb_pend pipe_read);
     longint unsigned line;
     later = 0;
     line = ld.pa >> 6;
-    if (!hazard_window(ld, read_at, last_open)) return 0;
+    if (!hazard_window(ld, read_at, last_open, pipe_read)) return 0;
     later = 1;
     if (line_event_in(ld.thr, line, read_at, last_open)) return 1;
 
@@ -980,16 +993,19 @@ class tb_core;
     return s;
   endfunction
 
-  // A report is a store-load violation or an ordering hazard, and nothing else.
-  function void report_case(tb_op ld);
+  // A report is a store-load violation or an ordering hazard, and nothing else. A hazard
+  // report of a load in the pipe is judged again by that issue's answer, which is returned.
+  function tb_pend report_case(tb_op ld);
     int since, read_at, last_open;
     bit later;
+    tb_pend pipe_read;
     tb_report_wait w;
-    if (!report_rules || ld.must_report) return;
+    if (!report_rules || ld.must_report) return null;
     since = load_addr_since(ld);
     if (since < 0)
       fail($sformatf("order violation for a load that holds no address: %s", load_state(ld)));
-    if (store_load_case(ld, since) || hazard_case(ld, later, read_at, last_open)) return;
+    if (store_load_case(ld, since)) return null;
+    if (hazard_case(ld, later, read_at, last_open, pipe_read)) return hold_pipe_report(ld, pipe_read);
     if (!later)
       fail($sformatf("order violation for %s fits neither a store-load violation nor an ordering hazard%s%s",
                      load_state(ld), overlapping_stores(ld), line_events_of(ld.pa >> 6)));
@@ -1003,9 +1019,31 @@ class tb_core;
     w.deadline = cycle + REPORT_WAIT;
     w.what = {load_state(ld), overlapping_stores(ld)};
     report_waits.push_back(w);
+    return hold_pipe_report(ld, pipe_read);
+  endfunction
+
+  function tb_pend hold_pipe_report(tb_op ld, tb_pend r);
+    if (r == null) return null;
+    r.report_cycle = cycle;
+    r.report_what = {load_state(ld), overlapping_stores(ld)};
+    return r;
+  endfunction
+
+  // A load holds a value only once its issue is answered data, so a replay, miss or exception
+  // leaves a hazard report without ground.
+  function void judge_pipe_report(tb_pend r, int kind, int cause);
+    if (kind == LW_RSP_DATA) begin
+      pipe_reports[r.op.thr]++;
+      return;
+    end
+    fail($sformatf("order violation in cycle %0d for a load that read nothing: its issue in cycle %0d was answered kind %0d cause %0d, and no older overlapping store met its address. At the report: %s",
+                   r.report_cycle, r.issue_cycle, kind, cause, r.report_what));
   endfunction
 
   function void settle_reports(bit final_check);
+    if (final_check && report_rules)
+      $display("report rules: %0d/%0d reports of loads in the pipe answered data, %0d/%0d flushed before their answer",
+               pipe_reports[0], pipe_reports[1], unjudged_reports[0], unjudged_reports[1]);
     for (int i = report_waits.size() - 1; i >= 0; i--) begin
       tb_report_wait w;
       w = report_waits[i];
@@ -1019,6 +1057,7 @@ class tb_core;
   function void check_ordv();
     int t, rb;
     tb_op op;
+    tb_pend judged;
     if (!s_ordv_valid) return;
     t = s_ordv_thread;
     rb = s_ordv_rob;
@@ -1048,7 +1087,7 @@ class tb_core;
     end
     ordv_count[t]++;
     last_ordv_rob[t] = rb;
-    report_case(op);
+    judged = report_case(op);
     if (strict_ordv && !justified(op)) fail($sformatf("order violation for %s with no overlapping older store resolved after it", opname(op)));
     if (!freq_v[t] || rob_older(rb, freq_rob[t])) begin
       freq_v[t] = 1;
@@ -1056,6 +1095,9 @@ class tb_core;
       freq_at[t] = cycle + rnd(3) + flush_delay;
       freq_trap[t] = 0;
     end
+
+    // Hold the flush until the judged issue answers, because a flush would cancel the answer.
+    if (judged != null && freq_v[t] && freq_rob[t] == rb && freq_at[t] < judged.due) freq_at[t] = judged.due;
   endfunction
 
   // DISPATCH
