@@ -321,6 +321,15 @@ report_rules_random_s3       ``random_s3`` with ``+report_rules``, so every orde
                              a store-load violation or an ordering hazard of the interface
                              specification. An expected failure (README, Known issues)
 report_rules_random_pf3      the same with ``random_pf3``, both prefetchers on
+report_replay_probe          with acquires answered after 80 cycles, thread 0 has a missing
+                             older load, a FENCE and a load of a cached line A, which replays
+                             order until the FENCE commits. A toN probe of A is presented 0 to
+                             94 cycles after that load's dispatch in steps of 2, in 48 rounds,
+                             and the same 48 rounds run without the FENCE. Runs with
+                             ``+report_rules``, so no report may name a load that read nothing,
+                             and fails when no order replay came, when no probe was out during
+                             a replaying issue, or when a report went unjudged. An expected
+                             failure (README, Known issues)
 coalesce                     96 committed stores to one held line commit, CSB occupancy reads
                              1, one GetM
 drain_fairness               both threads commit store streams, each thread commits in every
