@@ -324,8 +324,7 @@ report_replay_probe          with acquires answered after 80 cycles, thread 0 ha
                              and the same 48 rounds run without the FENCE. Runs with
                              ``+report_rules``, so no report may name a load that read nothing,
                              and fails when no order replay came, when no probe was out during
-                             a replaying issue, or when a report went unjudged. An expected
-                             failure (README, Known issues)
+                             a replaying issue, or when a report went unjudged
 coalesce                     96 committed stores to one held line commit, CSB occupancy reads
                              1, one GetM
 drain_fairness               both threads commit store streams, each thread commits in every
