@@ -106,6 +106,12 @@ each thread or a virtual core writes. It predicts or checks the following.
   older overlapping store still in the SQ, or a committed store of the thread not yet known
   to be written). Writes by an SC or AMO of the other thread are not counted as stores, so
   they require no report.
+* Report rules. With ``+report_rules`` a load still in the pipe when it is reported is taken
+  to have read its line for the hazard case, because its answer is not known yet. The answer
+  of that issue then decides. A replay, miss or exception fails the run unless the report was
+  already a store-load violation, since such a load has no value. The core model holds its
+  flush until that answer. A report whose issue an older flush or a trap cancels first cannot
+  be judged, and the model prints the count of these at the end of the run.
 * Shared locations. Words written by another thread or by a virtual core are monotonic
   counters with one writer. Loads of them are checked for CoRR at commit and must not
   return a value that was never made visible. Litmus tests check their own outcome sets.
@@ -311,6 +317,14 @@ except_load_no_report        31 loads bring the thread's LQ index back to the en
                              store is issued 0 to 3 cycles after that answer. No order
                              violation may come in the next 16 cycles, on both threads and
                              pipes
+report_replay_probe          with acquires answered after 80 cycles, thread 0 has a missing
+                             older load, a FENCE and a load of a cached line A, which replays
+                             order until the FENCE commits. A toN probe of A is presented 0 to
+                             94 cycles after that load's dispatch in steps of 2, in 48 rounds,
+                             and the same 48 rounds run without the FENCE. Runs with
+                             ``+report_rules``, so no report may name a load that read nothing,
+                             and fails when no order replay came, when no probe was out during
+                             a replaying issue, or when a report went unjudged
 coalesce                     96 committed stores to one held line commit, CSB occupancy reads
                              1, one GetM
 drain_fairness               both threads commit store streams, each thread commits in every
