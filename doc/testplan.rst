@@ -356,6 +356,18 @@ refill_stream_any_pipe       ``refill_stream`` with either pipe taking any load
 refill_stream_late_replay    ``refill_stream`` with a replayed load issued again 4 to 8 cycles
                              after its answer, fails also if no load replayed
 refill_stream_pipe0          ``refill_stream`` with every load on pipe 0
+refill_mean                  4,000 8-byte misses of thread 0, load i at byte 8 (i mod 8) of line
+                             i, against an L2 whose first grant beat comes 24 cycles after the
+                             acquire, load i on pipe i mod 2, oldest ready first, a replayed
+                             load issued again in the next cycle. The windows of 512 cycles run
+                             from the first dispatch to the last grant beat, and the mean of
+                             all but the first and the last must reach 24 bytes/cycle. Fails
+                             also if a load never answered miss. Four seeds
+refill_mean_any_pipe         ``refill_mean`` with either pipe taking any load, four seeds
+refill_mean_pipe0            ``refill_mean`` with every load on pipe 0, four seeds
+refill_mean_late_replay      ``refill_mean`` with a replayed load issued again 4 to 8 cycles
+                             after its answer, fails also if no load of the stream replayed,
+                             four seeds
 isolation                    way masks 0xF0 and 0x0F, thread 0 hits on pipe 0 solo and beside a
                              thread-1 miss storm on pipe 1, fails below 95% or above 2 cycles
 grant_fairness               two identical miss streams, 45% to 55% of grant beats per thread

@@ -996,6 +996,7 @@ module tb_top;
   `include "tb_tests_grant.svh"
   `include "tb_tests_pf.svh"
   `include "tb_tests_repairs.svh"
+  `include "tb_tests_refill.svh"
 
   // TEST SELECTION
   initial begin
@@ -1034,6 +1035,7 @@ module tb_top;
     if (!found) run_link_test(test_name, found);
     if (!found) run_grant_test(test_name, found);
     if (!found) run_repairs_test(test_name, found);
+    if (!found) run_refill_test(test_name, found);
     if (!found) run_test(test_name);
     if (pf_given) pf_report(test_name);
     core.settle_reports(1);
