@@ -324,7 +324,9 @@ The allocator keeps the claim of the interface specification (section MSHR accou
 per thread, as the claimant's ROB id and line and a 5-bit count loaded with 16 at each
 refusal of the claimant. Each cycle it checks both claims' lines against every MSHR and
 fill buffer and against the policy, from flops only, so the claim's pick is settled before
-the S3 requests arrive. A claim that may allocate takes its MSHR first, through the same
+the S3 requests arrive. The policy check reads the counts as last cycle's registered
+popcounts corrected by last cycle's allocations and free, which equal the popcounts of the
+present MSHR states without waiting for them. A claim that may allocate takes its MSHR first, through the same
 allocation port as a prefetch, with the prefetch flag clear. The pipes then see the new
 MSHR as a holder of the claimant's line, and the counts and free slots that remain. The
 acquire therefore goes out while the core is still to reissue the claimant, and a freed

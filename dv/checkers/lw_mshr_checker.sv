@@ -616,6 +616,15 @@ module lw_mshr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) twin_sm_below |-> sm_req_ready)
   else $error("lw_mshr: store miss of thread %0d refused below its floor", $sampled(sm_req_thread));
 
+  // Claim counts
+  // The claim's registered view of the counts must equal the popcounts of the MSHR states.
+  a_claim_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_alloc.held_c[0] == occ[0+:CNT_W] && u_alloc.held_c[1] == occ[CNT_W+:CNT_W] &&
+      u_alloc.dem_c[0] == dem[0+:CNT_W] && u_alloc.dem_c[1] == dem[CNT_W+:CNT_W] &&
+      u_alloc.free_c == CNT_W'(MSHRS) - occ[0+:CNT_W] - occ[CNT_W+:CNT_W])
+  else $error("lw_mshr: the claim's counts differ from the MSHR states");
+
   // COVER POINTS
   // The refusal reasons repeat the allocation policy, and port 1 counts port 0's allocation of
   // the same cycle as the policy does. Because every MSHR that is not free is held by a thread,

@@ -182,6 +182,9 @@ module lw_mshr #(
   wire                            la_thread;
   wire [              LINE_W-1:0] la_line;
   wire                            la_pf;
+  wire                            fr_valid;
+  wire                            fr_thread;
+  wire                            fr_pf;
   wire [                     1:0] use_valid;
   wire [                     1:0] use_fb;
   wire [        2*MSHR_IDX_W-1:0] use_midx;
@@ -248,6 +251,9 @@ module lw_mshr #(
       .mshr_floor   (mshr_floor),
       .held         (held),
       .dem          (dem),
+      .fr_valid     (fr_valid),
+      .fr_thread    (fr_thread),
+      .fr_pf        (fr_pf),
       .mshr_free    (mshr_free),
       .mshr_open    (mshr_open),
       .mshr_busy    (mshr_valid),
@@ -353,6 +359,9 @@ module lw_mshr #(
       .mshr_thread      (mshr_thread),
       .held             (held),
       .dem              (dem),
+      .fr_valid         (fr_valid),
+      .fr_thread        (fr_thread),
+      .fr_pf            (fr_pf),
       .vic_req_valid    (vic_req_valid),
       .vic_req_mshr     (vic_req_mshr),
       .vic_req_thread   (vic_req_thread),

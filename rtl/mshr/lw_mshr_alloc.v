@@ -47,6 +47,9 @@ module lw_mshr_alloc #(
     input wire [                 3:0] mshr_floor,
     input wire [2*(MSHR_IDX_W+1)-1:0] held,
     input wire [2*(MSHR_IDX_W+1)-1:0] dem,
+    input wire                        fr_valid,
+    input wire                        fr_thread,
+    input wire                        fr_pf,
 
     // MSHR VIEW
     input wire [        MSHRS-1:0] mshr_free,
@@ -220,6 +223,88 @@ module lw_mshr_alloc #(
   reg                  held_s3_p1;
   reg                  yield_p0;
 
+  // COUNTS FOR THE CLAIM
+  // The claim reads the counts from last cycle's registered popcounts and its allocations and
+  // free, so its decision does not wait for the popcount of the MSHR states.
+  reg [CNT_W-1:0] held_q    [0:1];
+  reg [CNT_W-1:0] dem_q     [0:1];
+  reg [      1:0] ev_al_q;
+  reg [      1:0] ev_al_thr_q;
+  reg             ev_sm_q;
+  reg             ev_sm_thr_q;
+  reg             ev_la_q;
+  reg             ev_la_thr_q;
+  reg             ev_la_pf_q;
+  reg             ev_fr_q;
+  reg             ev_fr_thr_q;
+  reg             ev_fr_pf_q;
+  reg [CNT_W-1:0] held_c    [0:1];
+  reg [CNT_W-1:0] dem_c     [0:1];
+  reg [CNT_W-1:0] free_c;
+  integer         c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q[0]   <= {CNT_W{1'b0}};
+      held_q[1]   <= {CNT_W{1'b0}};
+      dem_q[0]    <= {CNT_W{1'b0}};
+      dem_q[1]    <= {CNT_W{1'b0}};
+      ev_al_q     <= 2'b00;
+      ev_al_thr_q <= 2'b00;
+      ev_sm_q     <= 1'b0;
+      ev_sm_thr_q <= 1'b0;
+      ev_la_q     <= 1'b0;
+      ev_la_thr_q <= 1'b0;
+      ev_la_pf_q  <= 1'b0;
+      ev_fr_q     <= 1'b0;
+      ev_fr_thr_q <= 1'b0;
+      ev_fr_pf_q  <= 1'b0;
+    end else begin
+      held_q[0]   <= held[0+:CNT_W];
+      held_q[1]   <= held[CNT_W+:CNT_W];
+      dem_q[0]    <= dem[0+:CNT_W];
+      dem_q[1]    <= dem[CNT_W+:CNT_W];
+      ev_al_q     <= al_valid;
+      ev_al_thr_q <= al_thread;
+      ev_sm_q     <= sm_al_valid;
+      ev_sm_thr_q <= sm_req_thread;
+      ev_la_q     <= la_valid;
+      ev_la_thr_q <= la_thread;
+      ev_la_pf_q  <= la_pf;
+      ev_fr_q     <= fr_valid;
+      ev_fr_thr_q <= fr_thread;
+      ev_fr_pf_q  <= fr_pf;
+    end
+  end
+
+  always @* begin
+    for (c = 0; c < 2; c = c + 1) begin
+      held_c[c] = held_q[c];
+      dem_c[c]  = dem_q[c];
+      if (ev_al_q[0] && ev_al_thr_q[0] == c[0]) begin
+        held_c[c] = held_c[c] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+        dem_c[c]  = dem_c[c] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      end
+      if (ev_al_q[1] && ev_al_thr_q[1] == c[0]) begin
+        held_c[c] = held_c[c] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+        dem_c[c]  = dem_c[c] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      end
+      if (ev_sm_q && ev_sm_thr_q == c[0]) begin
+        held_c[c] = held_c[c] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+        dem_c[c]  = dem_c[c] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      end
+      if (ev_la_q && ev_la_thr_q == c[0]) begin
+        held_c[c] = held_c[c] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+        if (!ev_la_pf_q) dem_c[c] = dem_c[c] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      end
+      if (ev_fr_q && ev_fr_thr_q == c[0]) begin
+        held_c[c] = held_c[c] - {{(CNT_W - 1) {1'b0}}, 1'b1};
+        if (!ev_fr_pf_q) dem_c[c] = dem_c[c] - {{(CNT_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+    free_c = ALL - held_c[0] - held_c[1];
+  end
+
   // REQUEST DECISION
   reg     [     CNT_W-1:0] held_now   [0:1];
   reg     [     CNT_W-1:0] dem_now    [0:1];
@@ -296,13 +381,13 @@ module lw_mshr_alloc #(
           claim_held[i] = 1'b1;
       end
       claim_ok[i] = claim_valid[i] && !claim_held[i] &&
-                    can_take(dem_now[i], held_now[i], dem_now[1-i], free_cnt, floor_eff, refused_recent[1-i]);
+                    can_take(dem_c[i], held_c[i], dem_c[1-i], free_c, floor_eff, refused_recent[1-i]);
     end
     cl_thr = claim_ok[1] && (!claim_ok[0] || !claim_last);
-    cl_go = claim_ok[cl_thr];
     cl_line = claim_line[cl_thr*LINE_W+:LINE_W];
     cl_pick = first_set(avail & ~slot_hold);
     if (cl_pick[MSHR_IDX_W]) cl_pick = first_set(avail);
+    cl_go = claim_ok[cl_thr] && !cl_pick[MSHR_IDX_W];
     if (cl_go) begin
       avail[cl_pick[MSHR_IDX_W-1:0]] = 1'b0;
       held_now[cl_thr] = held_now[cl_thr] + {{(CNT_W - 1) {1'b0}}, 1'b1};

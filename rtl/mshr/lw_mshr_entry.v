@@ -58,6 +58,9 @@ module lw_mshr_entry #(
     output wire [           MSHRS-1:0] mshr_thread,
     output wire [2*(MSHR_IDX_W+1)-1:0] held,
     output wire [2*(MSHR_IDX_W+1)-1:0] dem,
+    output wire                        fr_valid,  // an MSHR frees at this edge
+    output wire                        fr_thread,
+    output wire                        fr_pf,
 
     // VICTIM
     output wire                           vic_req_valid,
@@ -385,6 +388,10 @@ module lw_mshr_entry #(
   wire                  plain_grant = gnt_fire && src_ok && gnt_op == LW_GNT_GRANT && !gnt_mid &&
                                       state[src] == ST_GNT && op[src] == LW_ACQ_UPGRADE;
   wire gnt_bad = gnt_fire && !first_data && !second_data && !plain_grant;
+
+  assign fr_valid  = second_data || plain_grant;
+  assign fr_thread = thread[src];
+  assign fr_pf     = pf[src];
 
   always @* begin
     mv_valid = first_data || plain_grant;
