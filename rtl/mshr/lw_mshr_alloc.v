@@ -387,7 +387,7 @@ module lw_mshr_alloc #(
     cl_line = claim_line[cl_thr*LINE_W+:LINE_W];
     cl_pick = first_set(avail & ~slot_hold);
     if (cl_pick[MSHR_IDX_W]) cl_pick = first_set(avail);
-    cl_go = claim_ok[cl_thr] && !cl_pick[MSHR_IDX_W];
+    cl_go = claim_ok[cl_thr] && |mshr_free;
     if (cl_go) begin
       avail[cl_pick[MSHR_IDX_W-1:0]] = 1'b0;
       held_now[cl_thr] = held_now[cl_thr] + {{(CNT_W - 1) {1'b0}}, 1'b1};
