@@ -104,6 +104,10 @@ pipe_latency     lw_load_pipe response exactly 4 cycles after issue unless  k-in
                               flushed                                       smtbmc Yices
 ================ ============ ============================================= ================= ===== ====== ========
 
+The times are those of a two-core CI run on an earlier RTL. On the present RTL, in one run
+of the fourteen proofs eight at a time on eight cores beside a synthesis run, ``mshr_floor_pf``
+took 82 s and ``mshr_unique_pf`` 202 s.
+
 Each depth was chosen as one that its proof reached well inside 5 minutes, before the
 atomics unit was connected, and none has been raised since. Yices was 5 to 10 times slower than Bitwuzla on these models.
 ``abc pdr`` was tried only on an early form of ``mshr_unique``, which it did not close
@@ -200,12 +204,18 @@ GrantData M. So an Upgrade is answered with Grant only while no load target wait
 MSHR, and with GrantData otherwise. The other proofs keep the plain Grant.
 
 ``mshr_floor`` checks a request on either pipe whose line no MSHR or fill buffer holds and
-whose thread holds fewer than the effective floor, counting an allocation on pipe 0 in the
-same cycle. The effective floor is ``MSHR_FLOOR`` clamped to 8 and to ``MSHRS/2``, because
+whose thread holds fewer than the effective floor, counting an allocation on pipe 0 and a
+claim allocation in the same cycle. The effective floor is ``MSHR_FLOOR`` clamped to 8 and to ``MSHRS/2``, because
 two threads cannot both be given more than half. At 4 MSHRs the floor is therefore at most
 2. ``mshr_floor_store`` checks the same for ``sm_req``. The wrapper clamps the floor at the
 width of the input, so a floor of 8 or more is clamped like any other and does not wrap to
 a small value at 4 MSHRs.
+
+The allocator decides a claim from registered counts (Leeward-LSU microarchitecture, MSHR
+file and load misses). ``mshr_unique`` asserts in every step that they equal the counts of
+the MSHR states, and the three floor proofs assume it, at a depth no greater than that of
+``mshr_unique``. Without the assumption ``mshr_floor_pf`` reached step 16 of 22 in its
+300 s limit, and with it the proof passed in 90 s beside one other proof.
 
 Prefetch requests
 ~~~~~~~~~~~~~~~~~

@@ -434,6 +434,26 @@ module fv_mshr #(
 `endif
 `endif
 
+  // CLAIM COUNTS
+  // The allocator's registered view of the counts must equal the popcounts of the MSHR states.
+  // mshr_unique asserts it to its depth, and the floor proofs take it as given to keep their
+  // solver on the floor rule.
+  wire claim_counts_ok = dut.u_alloc.held_c[0] == occ[0+:CNT_W] &&
+                         dut.u_alloc.held_c[1] == occ[CNT_W+:CNT_W] &&
+                         dut.u_alloc.dem_c[0] == dut.dem[0+:CNT_W] &&
+                         dut.u_alloc.dem_c[1] == dut.dem[CNT_W+:CNT_W] &&
+                         dut.u_alloc.free_c == CNT_W'(MSHRS) - occ[0+:CNT_W] - occ[CNT_W+:CNT_W];
+
+  always @* begin
+    if (rst_n) begin
+`ifdef FV_UNIQUE
+      assert (claim_counts_ok);
+`elsif FV_FLOOR
+      assume (claim_counts_ok);
+`endif
+    end
+  end
+
 `ifdef FV_UNIQUE
   // UNIQUE LINES
   always @* begin
