@@ -150,6 +150,35 @@ module lw_mshr_alloc #(
     end
   endfunction
 
+  // Prefer a slot whose rsv entry no fill buffer still uses, so the victim request is not held.
+  function [MSHR_IDX_W:0] free_pick;  // top bit flags none found
+    input [MSHRS-1:0] free_vec;
+    input [MSHRS-1:0] hold_vec;
+    begin
+      free_pick = first_set(free_vec & ~hold_vec);
+      if (free_pick[MSHR_IDX_W]) free_pick = first_set(free_vec);
+    end
+  endfunction
+
+  // A valid MSHR or fill buffer holds the line.
+  function line_held;
+    input [LINE_W-1:0] line_v;
+    input [MSHRS-1:0] busy_vec;
+    input [MSHRS*LINE_W-1:0] busy_lines;
+    input [FILL_BUFFERS-1:0] fb_vec;
+    input [FILL_BUFFERS*LINE_W-1:0] fb_lines;
+    integer n;
+    begin
+      line_held = 1'b0;
+      for (n = 0; n < MSHRS; n = n + 1) begin
+        if (busy_vec[n] && busy_lines[n*LINE_W+:LINE_W] == line_v) line_held = 1'b1;
+      end
+      for (n = 0; n < FILL_BUFFERS; n = n + 1) begin
+        if (fb_vec[n] && fb_lines[n*LINE_W+:LINE_W] == line_v) line_held = 1'b1;
+      end
+    end
+  endfunction
+
   function [63:0] line_bytes;
     input [511:0] line_data;
     input [5:0] byte_off;
@@ -218,7 +247,9 @@ module lw_mshr_alloc #(
   reg                  cl_go;
   reg                  cl_thr;
   reg  [   LINE_W-1:0] cl_line;
+  /* verilator lint_off UNUSEDSIGNAL */  // cl_go tests for a free MSHR on its own, off the pick
   reg  [ MSHR_IDX_W:0] cl_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg                  c_hit;
   reg                  held_s3_p1;
   reg                  yield_p0;
@@ -338,7 +369,6 @@ module lw_mshr_alloc #(
   reg                      same_owner;
   integer                  p;
   integer                  i;
-  integer                  k;
 
   always @* begin
     held_now[0] = held[0+:CNT_W];
@@ -371,22 +401,13 @@ module lw_mshr_alloc #(
     // claim allocation
     // The claims read flops only, so the pick is settled before the S3 requests arrive.
     for (i = 0; i < 2; i = i + 1) begin
-      claim_held[i] = 1'b0;
-      for (k = 0; k < MSHRS; k = k + 1) begin
-        if (mshr_busy[k] && mshr_line[k*LINE_W+:LINE_W] == claim_line[i*LINE_W+:LINE_W])
-          claim_held[i] = 1'b1;
-      end
-      for (k = 0; k < FILL_BUFFERS; k = k + 1) begin
-        if (fb_valid[k] && fb_line[k*LINE_W+:LINE_W] == claim_line[i*LINE_W+:LINE_W])
-          claim_held[i] = 1'b1;
-      end
+      claim_held[i] = line_held(claim_line[i*LINE_W+:LINE_W], mshr_busy, mshr_line, fb_valid, fb_line);
       claim_ok[i] = claim_valid[i] && !claim_held[i] &&
                     can_take(dem_c[i], held_c[i], dem_c[1-i], free_c, floor_eff, refused_recent[1-i]);
     end
     cl_thr = claim_ok[1] && (!claim_ok[0] || !claim_last);
     cl_line = claim_line[cl_thr*LINE_W+:LINE_W];
-    cl_pick = first_set(avail & ~slot_hold);
-    if (cl_pick[MSHR_IDX_W]) cl_pick = first_set(avail);
+    cl_pick = free_pick(avail, slot_hold);
     cl_go = claim_ok[cl_thr] && |mshr_free;
     if (cl_go) begin
       avail[cl_pick[MSHR_IDX_W-1:0]] = 1'b0;
@@ -509,9 +530,7 @@ module lw_mshr_alloc #(
                 floor_eff,
                 refused_recent[!thr]
             )) begin
-          // Prefer a slot whose rsv entry no fill buffer still uses, so the victim request is not held.
-          pick = first_set(avail & ~slot_hold);
-          if (pick[MSHR_IDX_W]) pick = first_set(avail);
+          pick = free_pick(avail, slot_hold);
           kind[p] = LW_MK_TARGET;
           al_valid[p] = 1'b1;
           al_idx[p*MSHR_IDX_W+:MSHR_IDX_W] = pick[MSHR_IDX_W-1:0];
@@ -550,21 +569,14 @@ module lw_mshr_alloc #(
     sm_refused = 2'b00;
     pf_req_grant = 1'b0;
     chk_line = sm_req_valid ? sm_req_line : pf_req_line;
-    m_hit = 1'b0;
-    for (i = 0; i < MSHRS; i = i + 1) begin
-      if (mshr_busy[i] && mshr_line[i*LINE_W+:LINE_W] == chk_line) m_hit = 1'b1;
-    end
-    for (i = 0; i < FILL_BUFFERS; i = i + 1) begin
-      if (fb_valid[i] && fb_line[i*LINE_W+:LINE_W] == chk_line) m_hit = 1'b1;
-    end
+    m_hit = line_held(chk_line, mshr_busy, mshr_line, fb_valid, fb_line);
     for (i = 0; i < 2; i = i + 1) begin
       if (al_valid[i] && al_pa[i*PA_W+6+:LINE_W] == chk_line) m_hit = 1'b1;
     end
     if (cl_go && cl_line == chk_line) m_hit = 1'b1;
     // An Upgrade may take a held slot. Its own way is shown there at once, and the entry file keeps
     // victims out of the buffer's set until the buffer frees.
-    pick = first_set(avail & ~slot_hold);
-    if (pick[MSHR_IDX_W]) pick = first_set(avail);
+    pick = free_pick(avail, slot_hold);
     // Only a policy refusal below the cap opens the fair-share window. A line in use or a missing
     // free slot does not.
     if (sm_req_valid && !m_hit) begin
