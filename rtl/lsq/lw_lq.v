@@ -385,8 +385,7 @@ module lw_lq #(
       end
       for (p = 0; p < 2; p = p + 1) begin
         if (ld_rsp_valid[p] && ent_valid[rsp_ent[p]]) begin
-          if (ld_rsp_kind[2*p+:2] != LW_RSP_REPLAY && ld_rsp_kind[2*p+:2] != LW_RSP_MISS &&
-              ld_rsp_kind[2*p+:2] != LW_RSP_EXC && (ent_hazard[rsp_ent[p]] || hazard_set[rsp_ent[p]]))
+          if (ld_rsp_kind[2*p+:2] == LW_RSP_DATA && (ent_hazard[rsp_ent[p]] || hazard_set[rsp_ent[p]]))
             ent_flag[rsp_ent[p]] <= 1'b1;
           ent_hazard[rsp_ent[p]] <= 1'b0;
           ent_wait[rsp_ent[p]]   <= ld_rsp_kind[2*p+:2] == LW_RSP_MISS;
