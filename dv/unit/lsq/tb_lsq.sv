@@ -1929,21 +1929,28 @@ module lsq_bench #(
     exc_next();
   endtask
 
-  // S2 broadcast when record is set, and the response three cycles later, left open so
-  // the caller can add to that cycle
-  task automatic exc_perform(int idx, bit record, logic [43:0] pa, logic [1:0] kind);
-    if (record) begin
-      pipe_addr_valid_s2[0]             = 1'b1;
-      pipe_addr_thread_s2[0]            = 1'b0;
-      pipe_addr_lq_idx_s2[LQ_IDX_W-1:0] = idx[LQ_IDX_W-1:0];
-      pipe_addr_pa_s2[PA_W-1:0]         = pa;
-      pipe_addr_size_s2[1:0]            = LW_SIZE_D;
-    end
-    exc_wait(3);
+  // S2 broadcast and load response of thread 0 on pipe 0, driven in the present cycle
+  task automatic exc_s2(int idx, logic [43:0] pa);
+    pipe_addr_valid_s2[0]             = 1'b1;
+    pipe_addr_thread_s2[0]            = 1'b0;
+    pipe_addr_lq_idx_s2[LQ_IDX_W-1:0] = idx[LQ_IDX_W-1:0];
+    pipe_addr_pa_s2[PA_W-1:0]         = pa;
+    pipe_addr_size_s2[1:0]            = LW_SIZE_D;
+  endtask
+
+  task automatic exc_respond(int idx, logic [1:0] kind);
     ld_rsp_valid[0]             = 1'b1;
     ld_rsp_thread[0]            = 1'b0;
     ld_rsp_lq_idx[LQ_IDX_W-1:0] = idx[LQ_IDX_W-1:0];
     ld_rsp_kind[1:0]            = kind;
+  endtask
+
+  // S2 broadcast when record is set, and the response three cycles later, left open so
+  // the caller can add to that cycle
+  task automatic exc_perform(int idx, bit record, logic [43:0] pa, logic [1:0] kind);
+    if (record) exc_s2(idx, pa);
+    exc_wait(3);
+    exc_respond(idx, kind);
   endtask
 
   task automatic exc_commit_load(int idx);
@@ -2098,19 +2105,8 @@ module lsq_bench #(
 
     last = (d > 3 + late) ? d : 3 + late;
     for (int c = -3; c <= last + 6; c++) begin
-      if (c == 0) begin
-        pipe_addr_valid_s2[0]             = 1'b1;
-        pipe_addr_thread_s2[0]            = 1'b0;
-        pipe_addr_lq_idx_s2[LQ_IDX_W-1:0] = y_idx[LQ_IDX_W-1:0];
-        pipe_addr_pa_s2[PA_W-1:0]         = NTF_PA;
-        pipe_addr_size_s2[1:0]            = LW_SIZE_D;
-      end
-      if (c == 3) begin
-        ld_rsp_valid[0]             = 1'b1;
-        ld_rsp_thread[0]            = 1'b0;
-        ld_rsp_lq_idx[LQ_IDX_W-1:0] = y_idx[LQ_IDX_W-1:0];
-        ld_rsp_kind[1:0]            = kind;
-      end
+      if (c == 0) exc_s2(y_idx, NTF_PA);
+      if (c == 3) exc_respond(y_idx, kind);
       if (kind == LW_RSP_MISS && c == 3 + late) begin
         late_valid  = 1'b1;
         late_kind   = LW_LATE_LOAD;

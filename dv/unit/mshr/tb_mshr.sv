@@ -310,6 +310,32 @@ module tb_mshr;
     bit         claim;          // allocated for a claim, no target of its own
   } hold_t;
 
+  // A GetS MSHR of a load miss, a prefetch or a claim, just allocated
+  function automatic hold_t gets_holder(bit t, longint first_pa, bit pf, bit claim);
+    return '{
+        phase: 1,
+        thr: t,
+        present: 2'b00,
+        nodata: 0,
+        live: '{0, 0},
+        inst_cyc: -1,
+        gack_cyc: -1,
+        store: 0,
+        store_done: 0,
+        filled: 0,
+        keep_in_array: 0,
+        probed: 0,
+        first_pa: first_pa,
+        op: ACQ_GETS,
+        way: -1,
+        src: -1,
+        gstate: 2'd0,
+        pf: pf,
+        used: 0,
+        claim: claim
+    };
+  endfunction
+
   typedef struct {
     bit               live;
     longint           line;
@@ -542,28 +568,7 @@ module tb_mshr;
     if (claim_now < 0) return;
     t = 1'(claim_now);
     l = claim_line[t];
-    holder[l] = '{
-        phase: 1,
-        thr: t,
-        present: 2'b00,
-        nodata: 0,
-        live: '{0, 0},
-        inst_cyc: -1,
-        gack_cyc: -1,
-        store: 0,
-        store_done: 0,
-        filled: 0,
-        keep_in_array: 0,
-        probed: 0,
-        first_pa: l << 6,
-        op: ACQ_GETS,
-        way: -1,
-        src: -1,
-        gstate: 2'd0,
-        pf: 0,
-        used: 0,
-        claim: 1
-    };
+    holder[l] = gets_holder(t, l << 6, 0, 1);
     held[t]++;
     dem[t]++;
     claim_last = claim_now;
@@ -678,28 +683,7 @@ module tb_mshr;
     end else if (policy_ok(t, fl_only, fair)) begin
       kind = MK_TARGET;
       if (held[t] < floor_now() && held[!t] >= MSHRS - floor_now()) cov_floor_only++;
-      holder[line] = '{
-          phase: 1,
-          thr: t,
-          present: 2'b00,
-          nodata: 0,
-          live: '{0, 0},
-          inst_cyc: -1,
-          gack_cyc: -1,
-          store: 0,
-          store_done: 0,
-          filled: 0,
-          keep_in_array: 0,
-          probed: 0,
-          first_pa: pa,
-          op: ACQ_GETS,
-          way: -1,
-          src: -1,
-          gstate: 2'd0,
-          pf: 0,
-          used: 0,
-          claim: 0
-      };
+      holder[line] = gets_holder(t, pa, 0, 0);
       held[t]++;
       dem[t]++;
       exp_trn_valid[p] = 1'b1;
@@ -1172,28 +1156,7 @@ module tb_mshr;
           fail($sformatf("prefetch for line %h thread %0d grant %0d, reference refusal %b", l, t,
                          pf_req_grant, why[6:0]));
         if (why == 0) begin
-          holder[l] = '{
-              phase: 1,
-              thr: t,
-              present: 2'b00,
-              nodata: 0,
-              live: '{0, 0},
-              inst_cyc: -1,
-              gack_cyc: -1,
-              store: 0,
-              store_done: 0,
-              filled: 0,
-              keep_in_array: 0,
-              probed: 0,
-              first_pa: l << 6,
-              op: ACQ_GETS,
-              way: -1,
-              src: -1,
-              gstate: 2'd0,
-              pf: 1,
-              used: 0,
-              claim: 0
-          };
+          holder[l] = gets_holder(t, l << 6, 1, 0);
           held[t]++;
           cov_pf_grant++;
           if (pf_pct > 0) hot_lines.push_back(l);
