@@ -841,13 +841,24 @@ With the prefetcher, the MSHR rule of the Isolation section reads as follows.
 * Claim. A demand miss of t that is refused an MSHR makes its load the claimant of t,
   unless an older claimant of t stands. While the claim stands and no MSHR or fill buffer
   holds the claimant's line, the first MSHR that these rules leave to t is allocated for
-  that line, in the cycle it is free and ahead of every demand miss of that cycle. It is
-  a demand MSHR with no target, and the claimant merges into it when it comes back, as
+  that line, in the cycle it is free and ahead of every demand miss of that cycle, unless
+  the store-miss hold of t (below) keeps it back. It is a demand MSHR with no target, and the claimant merges into it when it comes back, as
   does any miss to that line, also in the allocation cycle. The claim ends at that
   allocation, when the claimant's load reaches the MSHRs and is not refused, when an MSHR
   or fill buffer is found holding its line, when it is flushed, or 16 cycles after its
   last refusal. One claim is allocated per cycle, and when both threads' claims could be
   allocated, the thread whose claim was not allocated last goes first.
+* Store-miss hold. A store or atomic miss of t that the store-miss port offers and that
+  gets no MSHR, while no MSHR or fill buffer holds its line, starts a hold of t. While
+  the hold stands, a load miss of t with D(t) >= F takes no new MSHR (it still merges
+  into an MSHR or fill buffer of its line, and a refused one can become the claimant),
+  no claim of t is allocated while D(t) >= F, and no prefetch request of t is granted.
+  The hold ends when a store or atomic miss of t is allocated an MSHR or finds its line
+  held, and 16 cycles after the last refusal that started it. The first MSHR that the
+  other rules leave to t after the refusal therefore stays free for the port, and a miss
+  offered again within 16 cycles takes it at its first offer after it is free. The wait of
+  a committed store miss is so bounded by the time until one of t's MSHRs frees, plus the
+  drain's time to offer it again, and does not grow with the loads that t issues behind it.
 * Last MSHR. When both pipes carry demand misses of t beyond its floor in one cycle, each
   needing a new MSHR for a different line, and only the last MSHR is left to t, the older
   of the two goes first. This holds whether or not a claim stands.
@@ -858,7 +869,7 @@ With the prefetcher, the MSHR rule of the Isolation section reads as follows.
 * Fair-share window. The window of a thread is open while a demand miss of that thread
   was refused an MSHR in the last 64 cycles with the thread holding fewer than N - F.
   A refused prefetch request never opens it, nor does a demand miss refused at its
-  thread's cap.
+  thread's cap or refused only for its thread's store-miss hold.
 
 A demand miss below its floor can take a thread that holds prefetch MSHRs past N - F.
 This is the only way for a thread to hold more than its cap. The MSHR occupancy counter

@@ -335,6 +335,16 @@ whichever load reaches S3 first, so a core that issues a replayed load late woul
 younger loads pass it until commit stalls and the LQ fills. Pipe 0 yields the thread's
 last MSHR to an older miss of its thread on pipe 1, with or without a claim.
 
+The store-miss hold of the specification is a 5-bit count per thread, loaded with 16 when
+the store-miss port is refused with its line not held, and cleared when the port of that
+thread is allocated or finds its line held. While it runs, the thread's claim and pipe
+misses above its floor are refused and its prefetch requests are dropped. The drain
+offers a miss for one cycle and returns the entry to its pool when it is refused, and
+the claim and the pipes take each MSHR in the cycle it frees, so without the hold a
+thread in a miss stream would not write a committed store until the stream ends. A
+refusal for the hold alone does not open the fair-share window, because the other thread
+took nothing from the store.
+
 After allocation an MSHR asks ``lw_evict`` for a victim (``vic_req_*``, one request a
 cycle). ``vic_gnt`` answers in the same cycle with the way, or low when no way
 qualifies, and the MSHR asks again later. The MSHR that asks is chosen in the cycle

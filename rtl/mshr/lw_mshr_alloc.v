@@ -111,6 +111,7 @@ module lw_mshr_alloc #(
   localparam [TCNT_W-1:0] THREAD_SLOTS = THREAD_SLOTS_I[TCNT_W-1:0];
   localparam [6:0] FAIR_WINDOW = 7'd64;
   localparam [4:0] CLAIM_HOLD = 5'd16;
+  localparam [4:0] STORE_HOLD = 5'd16;
 
   // POLICY
   // The floor counts demand MSHRs only, the cap and the fair-share limit count all of a thread's.
@@ -129,12 +130,13 @@ module lw_mshr_alloc #(
     input [CNT_W-1:0] free_now;
     input [CNT_W-1:0] floor_v;
     input blocked;
+    input held_off;
     reg [CNT_W-1:0] cap;
     begin
       cap = ALL - floor_v;
       can_take = (free_now != 0) &&
                  ((dem_mine < floor_v) ||
-                  ((mine < cap) && (free_now > reserve(dem_other, floor_v)) &&
+                  (!held_off && (mine < cap) && (free_now > reserve(dem_other, floor_v)) &&
                    !(blocked && (mine >= HALF))));
     end
   endfunction
@@ -228,6 +230,14 @@ module lw_mshr_alloc #(
     end
   end
 
+  // STORE-MISS HOLD
+  // A store or atomic miss refused an MSHR keeps its thread's loads and prefetches from new
+  // MSHRs above the floor until it is offered again, because the drain offers a miss for one
+  // cycle only and the loads would otherwise take every MSHR in the cycle it frees.
+  reg  [9:0] store_age;
+  reg  [9:0] store_age_nx;
+  wire [1:0] store_hold = {store_age[5+:5] != 5'd0, store_age[0+:5] != 5'd0};
+
   // OLDEST REFUSED LOAD
   // The oldest load refused by the policy claims the next MSHR free to its thread, which is
   // allocated for its line at once, so the acquire does not wait for the core to reissue the
@@ -251,6 +261,9 @@ module lw_mshr_alloc #(
   reg  [ MSHR_IDX_W:0] cl_pick;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                  c_hit;
+  reg                  take_ok;
+  reg                  store_off;
+  reg                  sm_held;
   reg                  held_s3_p1;
   reg                  yield_p0;
 
@@ -403,7 +416,7 @@ module lw_mshr_alloc #(
     for (i = 0; i < 2; i = i + 1) begin
       claim_held[i] = line_held(claim_line[i*LINE_W+:LINE_W], mshr_busy, mshr_line, fb_valid, fb_line);
       claim_ok[i] = claim_valid[i] && !claim_held[i] &&
-                    can_take(dem_c[i], held_c[i], dem_c[1-i], free_c, floor_eff, refused_recent[1-i]);
+                    can_take(dem_c[i], held_c[i], dem_c[1-i], free_c, floor_eff, refused_recent[1-i], store_hold[i]);
     end
     cl_thr = claim_ok[1] && (!claim_ok[0] || !claim_last);
     cl_line = claim_line[cl_thr*LINE_W+:LINE_W];
@@ -437,6 +450,8 @@ module lw_mshr_alloc #(
       end_off = {1'b0, off} + ({6'd0, 1'b1} << req_size_s3[p*2+:2]) - 7'd1;
       thr = req_thread_s3[p];
       kind[p] = LW_MK_NODATA;
+      take_ok = can_take(dem_now[thr], held_now[thr], dem_now[!thr], free_cnt, floor_eff, refused_recent[!thr], 1'b0);
+      store_off = store_hold[thr] && dem_now[thr] >= floor_eff;
       hit_word[p] = 64'd0;
 
       // holder search
@@ -522,14 +537,7 @@ module lw_mshr_alloc #(
           end
         end else if (!req_alloc_s3[p]) begin
           kind[p] = LW_MK_NODATA;
-        end else if (!(p == 0 && yield_p0) && can_take(
-                dem_now[thr],
-                held_now[thr],
-                dem_now[!thr],
-                free_cnt,
-                floor_eff,
-                refused_recent[!thr]
-            )) begin
+        end else if (!(p == 0 && yield_p0) && take_ok && !store_off) begin
           pick = free_pick(avail, slot_hold);
           kind[p] = LW_MK_TARGET;
           al_valid[p] = 1'b1;
@@ -546,8 +554,9 @@ module lw_mshr_alloc #(
           tw_midx[p*MSHR_IDX_W+:MSHR_IDX_W] = pick[MSHR_IDX_W-1:0];
           tw_slot[p*TGT_IDX_W+:TGT_IDX_W] = {TGT_IDX_W{1'b0}};
         end else begin
+          // A refusal for the store-miss hold alone does not open the window.
           kind[p] = LW_MK_REFUSED;
-          pol_refused[thr] = held_now[thr] < cap_eff;
+          if (!take_ok || (p == 0 && yield_p0)) pol_refused[thr] = pol_refused[thr] | (held_now[thr] < cap_eff);
           claim_refused[p] = 1'b1;
         end
       end
@@ -574,6 +583,7 @@ module lw_mshr_alloc #(
       if (al_valid[i] && al_pa[i*PA_W+6+:LINE_W] == chk_line) m_hit = 1'b1;
     end
     if (cl_go && cl_line == chk_line) m_hit = 1'b1;
+    sm_held = m_hit;
     // An Upgrade may take a held slot. Its own way is shown there at once, and the entry file keeps
     // victims out of the buffer's set until the buffer frees.
     pick = free_pick(avail, slot_hold);
@@ -586,7 +596,8 @@ module lw_mshr_alloc #(
               dem_now[!sm_req_thread],
               free_cnt,
               floor_eff,
-              refused_recent[!sm_req_thread]
+              refused_recent[!sm_req_thread],
+              1'b0
           )) begin
         sm_refused[sm_req_thread] = held_now[sm_req_thread] < cap_eff;
       end else if (!pick[MSHR_IDX_W]) begin
@@ -599,7 +610,7 @@ module lw_mshr_alloc #(
     pf_reserve = reserve(dem_now[0], floor_eff) + reserve(dem_now[1], floor_eff);
     if (pf_req_valid && !sm_req_valid && !cl_go && !m_hit && !pick[MSHR_IDX_W] &&
         free_cnt > pf_reserve && held_now[pf_req_thread] < cap_eff &&
-        !refused_recent[!pf_req_thread] && !claim_valid[pf_req_thread])
+        !refused_recent[!pf_req_thread] && !claim_valid[pf_req_thread] && !store_hold[pf_req_thread])
       pf_req_grant = 1'b1;
 
     // A claim and a prefetch share the allocation with no target, never in one cycle.
@@ -610,12 +621,29 @@ module lw_mshr_alloc #(
     la_pf = !cl_go;
   end
 
+  integer t;
+  integer q;
+
+  // STORE-MISS HOLD UPDATE
+  // A refusal starts the hold, and an allocation of the thread's store miss or its line found
+  // held ends it.
+  always @* begin
+    for (t = 0; t < 2; t = t + 1) begin
+      store_age_nx[t*5+:5] = store_hold[t] ? store_age[t*5+:5] - 5'd1 : 5'd0;
+      if (sm_req_valid && sm_req_thread == t[0])
+        store_age_nx[t*5+:5] = (sm_held || sm_req_ready) ? 5'd0 : STORE_HOLD;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) store_age <= 10'd0;
+    else store_age <= store_age_nx;
+  end
+
   // CLAIM UPDATE
   // The oldest of the refused loads and the standing claim keeps it. The claim ends at its
   // allocation or when its line is found held, the claimant drops it when it comes back with
   // any other answer, and a flush drops a claim it squashes.
-  integer t;
-  integer q;
   always @* begin
     for (t = 0; t < 2; t = t + 1) begin
       claim_rob_nx[t*ROB_W+:ROB_W] = claim_rob[t*ROB_W+:ROB_W];
