@@ -335,9 +335,11 @@ ordv_rob        out ROB_W   ROB id of the load; the core flushes from it and re-
 A load is reported in two cases: a store-load violation as above, and an ordering
 hazard. The second arises when a line is taken away by a probe or an eviction, or
 written by the other thread's store, and a load of the same thread to that line has
-already obtained its value while an older load of its thread has not. Each load is
-reported at most once. Its commit is refused (``cmt_ld_ready`` low for it) until the
-core flushes it.
+already obtained its value while an older load of its thread has not. A load may also
+be reported when it reads the line in the two cycles after the change, or when it read
+the line before the change while an older load of its thread was not yet answered. Each
+load is reported at most once. Its commit is refused (``cmt_ld_ready`` low for it) until
+the core flushes it.
 
 Commit
 ~~~~~~
@@ -758,8 +760,8 @@ Loads and order reports
 The prefetcher changes when a load finds its line, never what the load returns. With
 the prefetcher on, every rule of the core ports holds as written. A load returns the
 value that the memory ordering rules give, it is reported on the order violation port
-in the cases listed there and in no others, and it replays only for the causes and under
-the conditions of the outcome list. A line installed by a prefetch can evict another
+in the two cases and the further reads listed there and in no others, and it replays
+only for the causes and under the conditions of the outcome list. A line installed by a prefetch can evict another
 line, and that eviction counts for the ordering hazard rule like any other.
 
 Only the choice among allowed outcomes may differ. A load can be answered data where it
