@@ -594,27 +594,68 @@ module lw_mshr_checker #(
 
   // Store misses below the floor
   logic twin_sm_below;
+  logic sm_line_held;
 
   always_comb begin
     logic [CNT_W:0] mine;
-    logic held;
     mine = {1'b0, dem[sm_req_thread*CNT_W+:CNT_W]};
     for (int p = 0; p < 2; p++)
       if (al_valid[p] && al_thread[p] == sm_req_thread) mine = mine + 1'b1;
     if (u_alloc.cl_go && u_alloc.cl_thr == sm_req_thread) mine = mine + 1'b1;
-    held = u_alloc.cl_go && u_alloc.cl_line == sm_req_line;
+    sm_line_held = u_alloc.cl_go && u_alloc.cl_line == sm_req_line;
     for (int m = 0; m < MSHRS; m++)
-      if (mshr_valid[m] && mshr_line[m*LINE_W+:LINE_W] == sm_req_line) held = 1'b1;
+      if (mshr_valid[m] && mshr_line[m*LINE_W+:LINE_W] == sm_req_line) sm_line_held = 1'b1;
     for (int f = 0; f < FILL_BUFFERS; f++)
-      if (fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == sm_req_line) held = 1'b1;
+      if (fb_valid[f] && fb_line[f*LINE_W+:LINE_W] == sm_req_line) sm_line_held = 1'b1;
     for (int p = 0; p < 2; p++)
-      if (al_valid[p] && req_pa_s3[p*PA_W+6+:LINE_W] == sm_req_line) held = 1'b1;
-    twin_sm_below = !floor_moved && sm_req_valid && !held && mine < {1'b0, floor_eff};
+      if (al_valid[p] && req_pa_s3[p*PA_W+6+:LINE_W] == sm_req_line) sm_line_held = 1'b1;
+    twin_sm_below = !floor_moved && sm_req_valid && !sm_line_held && mine < {1'b0, floor_eff};
   end
 
   a_twin_floor_store :
   assert property (@(posedge clk) disable iff (!rst_n) twin_sm_below |-> sm_req_ready)
   else $error("lw_mshr: store miss of thread %0d refused below its floor", $sampled(sm_req_thread));
+
+  // Store-miss hold
+  // The twin hold starts when the port gets no MSHR with its line not held, and ends with an
+  // allocation or a held line of the thread's port, or 16 cycles after the refusal.
+  logic [4:0] twin_hold_age[2];
+  logic [1:0] twin_hold;
+  logic [1:0] twin_hold_take;
+  logic [1:0] cov_hold_serve;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_hold_age[0] <= 5'd0;
+      twin_hold_age[1] <= 5'd0;
+    end else begin
+      for (int t = 0; t < 2; t++) begin
+        if (sm_req_valid && sm_req_thread == t[0]) twin_hold_age[t] <= (sm_line_held || sm_req_ready) ? 5'd0 : 5'd16;
+        else if (twin_hold_age[t] != 5'd0) twin_hold_age[t] <= twin_hold_age[t] - 5'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      twin_hold[t] = twin_hold_age[t] != 5'd0;
+      twin_hold_take[t] = 1'b0;
+      if (twin_hold[t] && !floor_moved && dem[t*CNT_W+:CNT_W] >= floor_eff) begin
+        for (int p = 0; p < 2; p++)
+          if (al_valid[p] && al_thread[p] == t[0]) twin_hold_take[t] = 1'b1;
+        if (u_alloc.la_valid && !u_alloc.la_pf && u_alloc.la_thread == t[0]) twin_hold_take[t] = 1'b1;
+      end
+      if (twin_hold[t] && u_alloc.la_valid && u_alloc.la_pf && u_alloc.la_thread == t[0]) twin_hold_take[t] = 1'b1;
+      cov_hold_serve[t] = twin_hold[t] && sm_req_valid && sm_req_ready && sm_req_thread == t[0];
+    end
+  end
+
+  a_store_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) twin_hold_take == 2'b00)
+  else $error("lw_mshr: a load or claim above the floor, or a prefetch, took an MSHR during a store-miss hold");
+
+  store_hold_serve_t0 : cover property (@(posedge clk) disable iff (!rst_n) cov_hold_serve[0]);
+  store_hold_serve_t1 : cover property (@(posedge clk) disable iff (!rst_n) cov_hold_serve[1]);
 
   // Claim counts
   // The claim's registered view of the counts must equal the popcounts of the MSHR states.
