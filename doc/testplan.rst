@@ -378,6 +378,20 @@ refill_mean_pipe0            ``refill_mean`` with every load on pipe 0, four see
 refill_mean_late_replay      ``refill_mean`` with a replayed load issued again 4 to 8 cycles
                              after its answer, fails also if no load of the stream replayed,
                              four seeds
+store_progress               thread 0 runs 3,200 8-byte load misses laid out as in
+                             ``refill_mean`` with an 8-byte store to an untouched line after
+                             load 199, same core and L2 settings, MSHR_FLOOR 4. Fails if the
+                             store's GetM is taken after the last load commits, or later after
+                             the store's commit than the longest acquire-to-GrantAck time of
+                             the thread's acquires open during the wait plus 64 cycles. Prints
+                             the wait, the bound and the loads' mean refill. Four seeds
+store_progress_late_replay   ``store_progress`` with a replayed load issued again 4 to 8 cycles
+                             after its answer, fails also if no load replayed, four seeds
+store_progress_mixed         loads as in ``store_progress`` with one operation in every seven,
+                             at a random place, an 8-byte store to a line of its own, both
+                             prefetchers on (``+pf=8181``), MSHR_FLOOR 1. Every store's wait
+                             from commit to GetM is held to the ``store_progress`` bound. Four
+                             seeds
 isolation                    way masks 0xF0 and 0x0F, thread 0 hits on pipe 0 solo and beside a
                              thread-1 miss storm on pipe 1, fails below 95% or above 2 cycles
 grant_fairness               two identical miss streams, 45% to 55% of grant beats per thread
@@ -1638,6 +1652,17 @@ Not covered yet
   ``hot_line_fence_banks`` reaches that timing only with the bank held 12 cycles in 13. A
   change of the drain's timing can move that period, and the test would then pass without
   the hold again while its drop count still passes.
+* The ``store_progress`` bound is built from acquire-to-GrantAck times, and the block sends
+  the GrantAck itself. A block that held its GrantAcks back would widen its own bound. The
+  refusal of the store miss is not visible at the ports either. The test prints the
+  acquires of the thread still open at the store's commit (12 in the runs so far, the cap
+  at MSHR_FLOOR 4), which suggests that the store met a full set of MSHRs.
+* The four seeds of ``store_progress`` draw nothing that moves a cycle (the stream, the
+  store's place and the core's timing are fixed), and their runs print the same cycles.
+  The late-replay and mixed variants differ by seed.
+* In ``store_progress_mixed`` thread 0's prefetch counters read sent 0 and dropped 22 in
+  every run so far, so the store-miss hold is checked with no prefetch MSHR among those the
+  thread holds. A variant in which prefetches win MSHRs beside the stores is not written.
 * ``lrsc_spin_probe`` stops at a watchdog of 200,000 cycles. The specification states no
   cycle bound for a spin of this size, only the per-probe wait of 128 cycles.
 * An acquire of a line granted in E while its write-back is owed is caught by the write

@@ -629,6 +629,7 @@ class tb_acq;
   bit dataless;
   int first_beat_cycle;
   int last_beat_cycle;
+  int ack_cycle = -1;
   tb_line_ev ev;
 endclass
 
@@ -729,6 +730,8 @@ class tb_l2;
   int beat_cycle[longint unsigned];   // last grant beat transfer cycle of a line
   int first_beat_cycle[longint unsigned];
   int rack_cycle = -1;                // last ReleaseAck transfer
+  bit log_acqs = 0;                   // keep every acquire in acq_log
+  tb_acq acq_log[$];
   int rel_data_count[longint unsigned];
   int prb_data_count[longint unsigned];
   int release_seen_valid[longint unsigned];
@@ -1047,6 +1050,7 @@ class tb_l2;
     a.due = cycle + latency + (jitter > 0 ? rnd(jitter + 1) : 0);
     a.state = 0;
     acqs.push_back(a);
+    if (log_acqs) acq_log.push_back(a);
     trace(line, $sformatf("acquire op %0d source %0d", s_acq_op, s_acq_source));
     acq_ops.push_back(s_acq_op);
     acq_lines.push_back(line);
@@ -1090,6 +1094,7 @@ class tb_l2;
         if (a == null) protocol($sformatf("GrantAck for line %h with no grant finished", line << 6));
         if (a.source != s_rel_source) protocol($sformatf("GrantAck for line %h carries source %0d, the grant used %0d", line << 6, s_rel_source, a.source));
         if (a != null && a.ev != null) a.ev.to = cycle;
+        if (a != null) a.ack_cycle = cycle;
         foreach (acqs[i]) if (acqs[i] == a) begin acqs.delete(i); break; end
       end
       default: ;

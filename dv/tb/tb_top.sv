@@ -998,6 +998,7 @@ module tb_top;
   `include "tb_tests_repairs.svh"
   `include "tb_tests_report.svh"
   `include "tb_tests_refill.svh"
+  `include "tb_tests_progress.svh"
 
   // TEST SELECTION
   initial begin
@@ -1038,6 +1039,7 @@ module tb_top;
     if (!found) run_repairs_test(test_name, found);
     if (!found) run_report_test(test_name, found);
     if (!found) run_refill_test(test_name, found);
+    if (!found) run_progress_test(test_name, found);
     if (!found) run_test(test_name);
     if (pf_given) pf_report(test_name);
     core.settle_reports(1);
