@@ -357,6 +357,7 @@ module tb_mshr;
   logic   [ROB_W-1:0] claim_rob   [    2];
   longint             claim_line  [    2];
   int                 claim_last = -1;  // thread of the last claim allocation
+  int                 hold_left   [    2];  // cycles left of the store-miss hold
 
   // ARRAY, EVICTION AND WBB MODEL
   bit                 arr_valid   [   64]   [         8];
@@ -435,6 +436,8 @@ module tb_mshr;
   longint hot_lines                                             [ $];
   int     pf_pct = 0;
   bit     bg_block = 1'b0;
+  bit     sm_once = 1'b0;  // a refused store miss is withdrawn, as the drain does
+  int     l2_allow = 0;  // grants the L2 may start while held
 
   // DIRECTED REQUESTS
   typedef struct {
@@ -470,9 +473,11 @@ module tb_mshr;
   int cov_getm, cov_wbb_wait, cov_first_beat;
   int cov_cap_closed, cov_pf_useful, cov_pf_marked, cov_pf_unmarked, cov_pf_sent, cov_pf_gack;
   int cov_pf_install_use, cov_pf_grant, cov_pf_held_pipe, cov_pf_held_fb, cov_pf_held_mshr;
-  int cov_pf_refused[128];
+  int cov_pf_refused[256];
   int cov_claim_yield, cov_claim_move, cov_claim_alloc, cov_claim_merge_now, cov_claim_return;
   int cov_claim_held, cov_claim_pick[2];
+  int cov_hold_start, cov_hold_load, cov_hold_claim, cov_hold_below, cov_hold_taken, cov_hold_timeout;
+  int cov_load_alloc[2], sm_taken[2], sm_refused[2];
 
   // POLICY REFERENCE
   function automatic int floor_now();
@@ -505,6 +510,27 @@ module tb_mshr;
   function automatic bit opens_window(bit t);
     return held[t] < MSHRS - floor_now();
   endfunction
+
+  // STORE-MISS HOLD
+  // A refusal at the store-miss port sets the count for the next 16 cycles. The hold keeps a
+  // thread's loads and claims at or above its floor, and its prefetches at any count.
+  bit hold_start[2];
+  bit hold_end  [2];
+
+  function automatic bit hold_keeps(bit t);
+    return hold_left[t] > 0 && dem[t] >= floor_now();
+  endfunction
+
+  task automatic update_holds();
+    for (int t = 0; t < 2; t++) begin
+      if (hold_left[t] > 0) begin
+        hold_left[t]--;
+        if (hold_left[t] == 0 && !hold_start[t] && !hold_end[t]) cov_hold_timeout++;
+      end
+      if (hold_end[t]) hold_left[t] = 0;
+      if (hold_start[t]) hold_left[t] = 16;
+    end
+  endtask
 
   // Pipe 0 gives way to an older pipe 1 miss of its thread when only the last MSHR is left to it.
   function automatic bit rob_older(logic [ROB_W-1:0] a, logic [ROB_W-1:0] b);
@@ -540,7 +566,8 @@ module tb_mshr;
 
   function automatic bit claim_ready(bit t);
     bit fl_only, fair;
-    return claim_left[t] > 0 && !holder.exists(claim_line[t]) && policy_ok(t, fl_only, fair);
+    return claim_left[t] > 0 && !holder.exists(claim_line[t]) && policy_ok(t, fl_only, fair) &&
+           !hold_keeps(t);
   endfunction
 
   // With no allocation since reset, thread 0 is taken to go first.
@@ -560,8 +587,10 @@ module tb_mshr;
     claim_now = -1;
     claim_now_line = -1;
     for (int i = 0; i < 2; i++) begin
+      automatic bit fl_only, fair;
       claim_found[i] = claim_left[i] > 0 && holder.exists(claim_line[i]);
       if (claim_found[i]) cov_claim_held++;
+      else if (claim_left[i] > 0 && hold_keeps(1'(i)) && policy_ok(1'(i), fl_only, fair)) cov_hold_claim++;
     end
     if (claim_ready(1'b0) && claim_ready(1'b1)) cov_claim_pick[claim_pick()]++;
     claim_now = claim_pick();
@@ -602,7 +631,7 @@ module tb_mshr;
 
   // Prefetch rule, a bit per failed condition
   localparam int PF_SM = 1, PF_HELD = 2, PF_RESERVE = 4, PF_CAP = 8, PF_WINDOW = 16, PF_CLAIM = 32;
-  localparam int PF_CLAIM_ALLOC = 64;
+  localparam int PF_CLAIM_ALLOC = 64, PF_HOLD = 128;
   function automatic int pf_refusal(bit t, longint line);
     int why, free;
     why  = 0;
@@ -614,6 +643,7 @@ module tb_mshr;
     if (refused_age[!t] > 0) why |= PF_WINDOW;
     if (claim_left[t] > 0) why |= PF_CLAIM;
     if (claim_now >= 0) why |= PF_CLAIM_ALLOC;
+    if (hold_left[t] > 0) why |= PF_HOLD;
     return why;
   endfunction
 
@@ -675,6 +705,13 @@ module tb_mshr;
       end
     end else if (!req_alloc_s3[p]) begin
       kind = MK_NODATA;
+    end else if (hold_keeps(t)) begin
+      // The hold refuses both pipes of the thread, so the last-MSHR order is not applied, and
+      // the refusal opens the window only when the policy refuses the miss as well.
+      kind = MK_REFUSED;
+      claim_refusal[p] = 1'b1;
+      if (policy_ok(t, fl_only, fair)) cov_hold_load++;
+      else if (opens_window(t)) refused_now[t] = 1'b1;
     end else if (p == 0 && policy_ok(t, fl_only, fair) && pipe0_yields()) begin
       kind = MK_REFUSED;
       claim_refusal[p] = 1'b1;
@@ -683,6 +720,8 @@ module tb_mshr;
     end else if (policy_ok(t, fl_only, fair)) begin
       kind = MK_TARGET;
       if (held[t] < floor_now() && held[!t] >= MSHRS - floor_now()) cov_floor_only++;
+      if (hold_left[t] > 0) cov_hold_below++;
+      cov_load_alloc[t]++;
       holder[line] = gets_holder(t, pa, 0, 0);
       held[t]++;
       dem[t]++;
@@ -1080,12 +1119,22 @@ module tb_mshr;
       end
 
       // store misses
+      hold_start = '{0, 0};
+      hold_end = '{0, 0};
       if (sm_req_valid) begin
         automatic bit fo, fb;
         automatic bit ok = policy_ok(sm_req_thread, fo, fb);
         automatic bit busy = holder.exists(longint'(sm_req_line));
+        if (sm_req_ready || busy) hold_end[sm_req_thread] = 1'b1;
+        else begin
+          hold_start[sm_req_thread] = 1'b1;
+          sm_refused[sm_req_thread]++;
+          cov_hold_start++;
+        end
         if (sm_req_ready) begin
           automatic longint l = longint'(sm_req_line);
+          sm_taken[sm_req_thread]++;
+          if (hold_left[sm_req_thread] > 0) cov_hold_taken++;
           if (busy || !ok)
             fail($sformatf(
                  "store miss for line %h accepted against the rules (busy %0d ok %0d held %0d/%0d upgrade %0d)",
@@ -1154,7 +1203,7 @@ module tb_mshr;
           fail("bench drove a prefetch for a line whose fill has just left");
         if (pf_req_grant !== (why == 0))
           fail($sformatf("prefetch for line %h thread %0d grant %0d, reference refusal %b", l, t,
-                         pf_req_grant, why[6:0]));
+                         pf_req_grant, why[7:0]));
         if (why == 0) begin
           holder[l] = gets_holder(t, l << 6, 1, 0);
           held[t]++;
@@ -1172,6 +1221,7 @@ module tb_mshr;
       if (!(acq_valid && acq_ready) && pf_sent !== 2'b00) fail("pf_sent with no acquire taken");
 
       update_claims();
+      update_holds();
 
       // fair-share window
       for (int t = 0; t < 2; t++) begin
@@ -1294,9 +1344,9 @@ module tb_mshr;
     end
     if (!(gnt_valid && !gnt_ready)) begin
       gnt_valid <= 1'b0;
-      if (!l2_busy && !l2_hold && l2_q.size() > 0 && l2_q[0].due <= cycle + 1 && $urandom_range(
-              99
-          ) >= l2_gap_pct) begin
+      if (!l2_busy && (!l2_hold || l2_allow > 0) && l2_q.size() > 0 && l2_q[0].due <= cycle + 1 &&
+          $urandom_range(99) >= l2_gap_pct) begin
+        if (l2_hold) l2_allow--;
         l2_cur  = l2_q.pop_front();
         l2_busy = 1'b1;
         l2_beat = 0;
@@ -1385,7 +1435,7 @@ module tb_mshr;
     end
 
     // CSB stand-in
-    if (!(sm_req_valid && !sm_req_ready)) begin
+    if (!(sm_req_valid && !sm_req_ready) || sm_once) begin
       sm_req_valid <= 1'b0;
       if (dsm_q.size() > 0 || ($urandom_range(999) < sm_pct)) begin
         automatic dsm_t d;
@@ -1542,9 +1592,10 @@ module tb_mshr;
 
   task automatic wait_quiet();
     automatic int n = 0;
-    while (refused_age[0] > 0 || refused_age[1] > 0 || claim_left[0] > 0 || claim_left[1] > 0) begin
+    while (refused_age[0] > 0 || refused_age[1] > 0 || claim_left[0] > 0 || claim_left[1] > 0 ||
+           hold_left[0] > 0 || hold_left[1] > 0) begin
       wait_cycles(1);
-      if (++n > 200) fail("windows and claims did not clear");
+      if (++n > 200) fail("windows, claims and holds did not clear");
     end
   endtask
 
@@ -1563,6 +1614,38 @@ module tb_mshr;
     while (!(claim_left[t] > 0 && int'(claim_rob[t]) == rob)) begin
       wait_cycles(1);
       if (++n > 50) fail($sformatf("load at %h did not become the claimant of thread %0d", pa, t));
+    end
+  endtask
+
+  // The drain offers a store miss for one cycle, so sm_once must be set.
+  task automatic offer_store(bit t, longint line, output bit taken);
+    automatic int base_taken = sm_taken[t];
+    automatic int base_refused = sm_refused[t];
+    automatic int n = 0;
+    dsm_q.push_back('{line: line, upgrade: 1'b0, probe: 1'b0, thr: t});
+    while (sm_taken[t] == base_taken && sm_refused[t] == base_refused) begin
+      wait_cycles(1);
+      if (++n > 50) fail($sformatf("store miss for line %h neither taken nor refused", line));
+    end
+    taken = sm_taken[t] != base_taken;
+  endtask
+
+  task automatic wait_acquired();
+    automatic int n = 0;
+    while (l2_q.size() < held[0] + held[1]) begin
+      wait_cycles(1);
+      if (++n > 200) fail("acquires of the held MSHRs not all sent");
+    end
+  endtask
+
+  // The grants go out in acquire order, so the oldest acquires must be the thread's.
+  task automatic release_fills(bit t, int count);
+    automatic int target = held[t] - count;
+    automatic int n = 0;
+    l2_allow = count;
+    while (held[t] > target) begin
+      wait_cycles(1);
+      if (++n > 100) fail($sformatf("%0d fills of thread %0d did not complete", count, t));
     end
   endtask
 
@@ -1585,6 +1668,8 @@ module tb_mshr;
     vic_rand = 1'b0;
     pf_pct = 0;
     bg_block = 1'b0;
+    sm_once = 1'b0;
+    l2_allow = 0;
   endtask
 
   initial begin
@@ -1640,6 +1725,7 @@ module tb_mshr;
     held = '{0, 0};
     dem = '{0, 0};
     refused_age = '{0, 0};
+    hold_left = '{0, 0};
     rob_next = '{8'd0, 8'd0};
     inject_line = -1;
     l2_busy = 1'b0;
@@ -2067,6 +2153,199 @@ module tb_mshr;
       drain("older pipe 1 miss first");
     end
 
+    // STORE-MISS HOLD
+    // Thread 0 runs a load stream at its cap with the L2 held, and its store miss is refused.
+    // The MSHR that frees next stays free through the loads of the following cycles, and the
+    // claim stays back, until the store is offered again and takes it.
+    begin
+      automatic longint line_s = 64'ha100_0000 >> 6;
+      automatic int base_load, base_claim, base_taken;
+      automatic bit taken;
+      reset_knobs();
+      wait_quiet();
+      sm_once = 1'b1;
+      l2_hold = 1'b1;
+      fill_thread(1'b0, MSHRS - floor_now(), 64'ha000_0000 >> 6);
+      wait_acquired();
+      thread_mode = 0;
+      hot_pct = 0;
+      alloc_pct = 100;
+      load_pct = 100;
+      wait_cycles(4);
+      offer_store(1'b0, line_s, taken);
+      if (taken) fail("store miss at the cap was taken");
+      base_load = cov_hold_load;
+      base_claim = cov_hold_claim;
+      base_taken = cov_hold_taken;
+      release_fills(1'b0, 1);
+      for (int n = 0; cov_hold_load == base_load; n++) begin
+        if (n > 40) fail("no load refused for the hold with an MSHR free");
+        wait_cycles(1);
+      end
+      wait_cycles(2);
+      if (cov_hold_claim == base_claim) fail("the claim was not kept back by the hold");
+      offer_store(1'b0, line_s, taken);
+      if (!taken || cov_hold_taken == base_taken)
+        fail("store miss offered again during its hold did not take the freed MSHR");
+      load_pct = 0;
+      l2_hold = 1'b0;
+      drain("store miss offered again during its hold");
+    end
+
+    // As above with no second offer. The claim takes the freed MSHR in the first cycle after
+    // the 16 of the hold. Once the L2 runs and the claim has ended, a load of the thread takes
+    // an MSHR again.
+    begin
+      automatic int base_load, base_timeout, base_claim, base_alloc, n;
+      automatic bit taken;
+      reset_knobs();
+      wait_quiet();
+      sm_once = 1'b1;
+      l2_hold = 1'b1;
+      fill_thread(1'b0, MSHRS - floor_now(), 64'ha200_0000 >> 6);
+      wait_acquired();
+      thread_mode = 0;
+      hot_pct = 0;
+      alloc_pct = 100;
+      load_pct = 100;
+      wait_cycles(4);
+      offer_store(1'b0, 64'ha300_0000 >> 6, taken);
+      if (taken) fail("store miss at the cap was taken");
+      base_load = cov_hold_load;
+      base_timeout = cov_hold_timeout;
+      base_claim = cov_claim_alloc;
+      release_fills(1'b0, 1);
+      for (int n = 0; cov_hold_load == base_load; n++) begin
+        if (n > 40) fail("no load refused for the hold with an MSHR free");
+        wait_cycles(1);
+      end
+      if (cov_claim_alloc != base_claim) fail("claim allocated during the hold");
+      for (int n = 0; cov_hold_timeout == base_timeout; n++) begin
+        if (n > 40) fail("the hold did not end after 16 cycles");
+        wait_cycles(1);
+      end
+      for (n = 0; cov_claim_alloc == base_claim; n++) begin
+        if (n > 2) fail("the claim did not take the freed MSHR after the hold");
+        wait_cycles(1);
+      end
+      load_pct = 0;
+      l2_hold = 1'b0;
+      for (n = 0; claim_left[0] > 0; n++) begin
+        if (n > 40) fail("the claim did not end after the hold");
+        wait_cycles(1);
+      end
+      base_alloc = cov_load_alloc[0];
+      push_load(0, 1'b0, 64'ha300_1000, 3, 1'b0);
+      for (n = 0; cov_load_alloc[0] == base_alloc; n++) begin
+        if (n > 40) fail("no load of the thread took an MSHR after the hold");
+        wait_cycles(1);
+      end
+      drain("store-miss hold ended by time");
+    end
+
+    // Thread 0 holds one MSHR beyond its floor and thread 1 the rest, so thread 0's store miss
+    // is refused for want of a free MSHR. Two of thread 0's fills complete. A load below the
+    // floor then takes an MSHR in the hold, and the next load, at the floor, is refused.
+    begin
+      automatic int base_below, base_load;
+      automatic bit taken;
+      reset_knobs();
+      wait_quiet();
+      sm_once = 1'b1;
+      l2_hold = 1'b1;
+      fill_thread(1'b0, floor_now() + 1, 64'ha400_0000 >> 6);
+      fill_thread(1'b1, MSHRS - floor_now() - 1, 64'ha500_0000 >> 6);
+      wait_acquired();
+      if (held[0] + held[1] != MSHRS) fail("MSHRs not all held before the floor case");
+      offer_store(1'b0, 64'ha600_0000 >> 6, taken);
+      if (taken) fail("store miss with no free MSHR was taken");
+      release_fills(1'b0, 2);
+      base_below = cov_hold_below;
+      base_load = cov_hold_load;
+      push_load(0, 1'b0, 64'ha700_0008, 3, 1'b0);
+      for (int n = 0; cov_hold_below == base_below; n++) begin
+        if (n > 40) fail("load below the floor not allocated during the hold");
+        wait_cycles(1);
+      end
+      push_load(0, 1'b0, 64'ha700_1010, 3, 1'b0);
+      for (int n = 0; cov_hold_load == base_load; n++) begin
+        if (n > 40) fail("load at the floor not refused for the hold");
+        wait_cycles(1);
+      end
+      l2_hold = 1'b0;
+      drain("store-miss hold below the floor");
+    end
+
+    // Thread 0 at its cap has its store miss refused and one fill completes. Its prefetch then
+    // fails for the hold alone, and a prefetch after the hold is granted.
+    begin
+      automatic int base_refused, base_grant, n;
+      automatic bit taken;
+      reset_knobs();
+      wait_quiet();
+      sm_once = 1'b1;
+      l2_hold = 1'b1;
+      fill_thread(1'b0, MSHRS - floor_now(), 64'ha800_0000 >> 6);
+      wait_acquired();
+      offer_store(1'b0, 64'ha900_0000 >> 6, taken);
+      if (taken) fail("store miss at the cap was taken");
+      release_fills(1'b0, 1);
+      base_refused = cov_pf_refused[PF_HOLD];
+      push_pf(1'b0, 64'haa00_0000 >> 6);
+      wait_pf_sent();
+      wait_cycles(1);
+      if (cov_pf_refused[PF_HOLD] == base_refused) fail("prefetch not refused for the hold alone");
+      for (n = 0; hold_left[0] > 0; n++) begin
+        if (n > 20) fail("the hold did not end");
+        wait_cycles(1);
+      end
+      base_grant = cov_pf_grant;
+      push_pf(1'b0, 64'hab00_0000 >> 6);
+      wait_pf_sent();
+      wait_cycles(1);
+      if (cov_pf_grant == base_grant) fail("prefetch after the hold not granted");
+      l2_hold = 1'b0;
+      drain("prefetch during the store-miss hold");
+    end
+
+    // With the floor at N/2 both threads fill their caps, so thread 0's store miss is refused at
+    // its cap and opens no window. The floor then drops, a fill of thread 0 completes, and a load
+    // of thread 0 is refused for the hold alone. Its window stays closed, so thread 1, holding
+    // N/2, takes the free MSHR.
+    begin
+      automatic int base_load, base_alloc;
+      automatic bit taken;
+      reset_knobs();
+      wait_quiet();
+      sm_once = 1'b1;
+      l2_hold = 1'b1;
+      mshr_floor = 4'(MSHRS / 2);
+      fill_thread(1'b0, MSHRS / 2, 64'hac00_0000 >> 6);
+      fill_thread(1'b1, MSHRS / 2, 64'had00_0000 >> 6);
+      wait_acquired();
+      offer_store(1'b0, 64'hae00_0000 >> 6, taken);
+      if (taken) fail("store miss at the cap was taken");
+      if (refused_age[0] != 0) fail("a store miss refused at the cap opened the window");
+      mshr_floor = (MSHRS >= 16) ? 4'd4 : 4'd1;
+      release_fills(1'b0, 1);
+      base_load = cov_hold_load;
+      push_load(0, 1'b0, 64'haf00_0000, 3, 1'b0);
+      for (int n = 0; cov_hold_load == base_load; n++) begin
+        if (n > 40) fail("load not refused for the hold alone");
+        wait_cycles(1);
+      end
+      wait_cycles(1);
+      if (refused_age[0] != 0) fail("a refusal for the hold alone opened the window");
+      base_alloc = cov_load_alloc[1];
+      push_load(0, 1'b1, 64'haf00_1000, 3, 1'b0);
+      for (int n = 0; cov_load_alloc[1] == base_alloc; n++) begin
+        if (n > 40) fail("thread 1 at N/2 refused beside the hold of thread 0");
+        wait_cycles(1);
+      end
+      l2_hold = 1'b0;
+      drain("store-miss hold and the fair-share window");
+    end
+
     // a floor above both clamps, with the L2 stalled
     reset_knobs();
     mshr_floor = 4'd15;
@@ -2192,6 +2471,10 @@ module tb_mshr;
         "tb_mshr: both claims ready, thread 0 first %0d, thread 1 first %0d, pipe 0 gave way %0d, prefetches refused by a claim %0d, by a claim allocation alone %0d",
         cov_claim_pick[0], cov_claim_pick[1], cov_claim_yield, cov_pf_refused[PF_CLAIM],
         cov_pf_refused[PF_CLAIM_ALLOC]);
+    $display(
+        "tb_mshr: store-miss holds %0d, loads refused %0d, claims kept back %0d, loads below the floor %0d, taken again %0d, timed out %0d, prefetches refused %0d",
+        cov_hold_start, cov_hold_load, cov_hold_claim, cov_hold_below, cov_hold_taken, cov_hold_timeout,
+        cov_pf_refused[PF_HOLD]);
     $display("PASS %s", NAME);
     $finish;
   end
