@@ -477,7 +477,7 @@ module tb_mshr;
   int cov_claim_yield, cov_claim_move, cov_claim_alloc, cov_claim_merge_now, cov_claim_return;
   int cov_claim_held, cov_claim_pick[2];
   int cov_hold_start, cov_hold_load, cov_hold_claim, cov_hold_below, cov_hold_taken, cov_hold_timeout;
-  int cov_load_alloc[2], sm_taken[2], sm_refused[2];
+  int cov_hold_found, cov_load_alloc[2], sm_taken[2], sm_refused[2], sm_found[2], fills_done[2];
 
   // POLICY REFERENCE
   function automatic int floor_now();
@@ -902,6 +902,7 @@ module tb_mshr;
       holder[line].gstate = ST_M;
       held[holder[line].thr]--;
       dem[holder[line].thr]--;
+      fills_done[holder[line].thr]++;
       cov_upgrade++;
     end else begin
       if (count_beats) beats_seen++;
@@ -911,6 +912,7 @@ module tb_mshr;
         cov_first_beat++;
       end else begin
         held[holder[line].thr]--;
+        fills_done[holder[line].thr]++;
         if (!holder[line].pf) dem[holder[line].thr]--;
         last_beat_line = line;
       end
@@ -1125,6 +1127,10 @@ module tb_mshr;
         automatic bit fo, fb;
         automatic bit ok = policy_ok(sm_req_thread, fo, fb);
         automatic bit busy = holder.exists(longint'(sm_req_line));
+        if (busy) begin
+          sm_found[sm_req_thread]++;
+          if (hold_left[sm_req_thread] > 0) cov_hold_found++;
+        end
         if (sm_req_ready || busy) hold_end[sm_req_thread] = 1'b1;
         else begin
           hold_start[sm_req_thread] = 1'b1;
@@ -1621,11 +1627,12 @@ module tb_mshr;
   task automatic offer_store(bit t, longint line, output bit taken);
     automatic int base_taken = sm_taken[t];
     automatic int base_refused = sm_refused[t];
+    automatic int base_found = sm_found[t];
     automatic int n = 0;
     dsm_q.push_back('{line: line, upgrade: 1'b0, probe: 1'b0, thr: t});
-    while (sm_taken[t] == base_taken && sm_refused[t] == base_refused) begin
+    while (sm_taken[t] == base_taken && sm_refused[t] == base_refused && sm_found[t] == base_found) begin
       wait_cycles(1);
-      if (++n > 50) fail($sformatf("store miss for line %h neither taken nor refused", line));
+      if (++n > 50) fail($sformatf("store miss for line %h never offered", line));
     end
     taken = sm_taken[t] != base_taken;
   endtask
@@ -1640,10 +1647,10 @@ module tb_mshr;
 
   // The grants go out in acquire order, so the oldest acquires must be the thread's.
   task automatic release_fills(bit t, int count);
-    automatic int target = held[t] - count;
+    automatic int target = fills_done[t] + count;
     automatic int n = 0;
     l2_allow = count;
-    while (held[t] > target) begin
+    while (fills_done[t] < target) begin
       wait_cycles(1);
       if (++n > 100) fail($sformatf("%0d fills of thread %0d did not complete", count, t));
     end
@@ -2346,6 +2353,39 @@ module tb_mshr;
       drain("store-miss hold and the fair-share window");
     end
 
+    // The hold also ends when a store miss of the thread finds its line held. Here the line is
+    // one of the thread's own misses, and the claim takes the next MSHR that frees.
+    begin
+      automatic int base_found, base_claim, n;
+      automatic bit taken;
+      reset_knobs();
+      wait_quiet();
+      sm_once = 1'b1;
+      l2_hold = 1'b1;
+      fill_thread(1'b0, MSHRS - floor_now(), 64'hb000_0000 >> 6);
+      wait_acquired();
+      thread_mode = 0;
+      hot_pct = 0;
+      alloc_pct = 100;
+      load_pct = 100;
+      wait_cycles(4);
+      offer_store(1'b0, 64'hb100_0000 >> 6, taken);
+      if (taken) fail("store miss at the cap was taken");
+      base_found = cov_hold_found;
+      offer_store(1'b0, 64'hb000_0000 >> 6, taken);
+      if (taken || cov_hold_found == base_found) fail("store miss did not find its line held during the hold");
+      if (hold_left[0] != 0) fail("the hold outlived the store miss that found its line held");
+      base_claim = cov_claim_alloc;
+      release_fills(1'b0, 1);
+      for (n = 0; cov_claim_alloc == base_claim; n++) begin
+        if (n > 4) fail("the claim did not take the freed MSHR after the hold ended");
+        wait_cycles(1);
+      end
+      load_pct = 0;
+      l2_hold = 1'b0;
+      drain("store-miss hold ended by a held line");
+    end
+
     // a floor above both clamps, with the L2 stalled
     reset_knobs();
     mshr_floor = 4'd15;
@@ -2402,6 +2442,34 @@ module tb_mshr;
       pf_pct = 30;
       wait_cycles(4000);
       drain($sformatf("random run %0d with prefetches", run));
+    end
+
+    // random traffic with store misses offered once, as the drain does, so holds end by time
+    // and by a second offer
+    begin
+      automatic int base_timeout = cov_hold_timeout;
+      automatic int base_taken = cov_hold_taken;
+      reset_knobs();
+      l2_lat = 16;
+      l2_gap_pct = 20;
+      acq_rdy_pct = 70;
+      vic_pct = 70;
+      settle_max = 6;
+      bg_pct = 60;
+      gack_pct = 70;
+      load_pct = 70;
+      flush_pct = 8;
+      sm_pct = 60;
+      sm_once = 1'b1;
+      wbb_pct = 30;
+      vic_rand = 1'b1;
+      hot_pct = 60;
+      alloc_pct = 90;
+      pf_pct = 30;
+      wait_cycles(4000);
+      drain("random run with store misses offered once");
+      if (cov_hold_timeout == base_timeout || cov_hold_taken == base_taken)
+        fail("random holds did not end both by time and by a second offer");
     end
 
     // refill bandwidth, one thread at its cap against a 24-cycle L2
@@ -2472,9 +2540,9 @@ module tb_mshr;
         cov_claim_pick[0], cov_claim_pick[1], cov_claim_yield, cov_pf_refused[PF_CLAIM],
         cov_pf_refused[PF_CLAIM_ALLOC]);
     $display(
-        "tb_mshr: store-miss holds %0d, loads refused %0d, claims kept back %0d, loads below the floor %0d, taken again %0d, timed out %0d, prefetches refused %0d",
-        cov_hold_start, cov_hold_load, cov_hold_claim, cov_hold_below, cov_hold_taken, cov_hold_timeout,
-        cov_pf_refused[PF_HOLD]);
+        "tb_mshr: store-miss holds %0d, loads refused %0d, claims kept back %0d, loads below the floor %0d, taken again %0d, line found held %0d, timed out %0d, prefetches refused %0d",
+        cov_hold_start, cov_hold_load, cov_hold_claim, cov_hold_below, cov_hold_taken, cov_hold_found,
+        cov_hold_timeout, cov_pf_refused[PF_HOLD]);
     $display("PASS %s", NAME);
     $finish;
   end
