@@ -1548,6 +1548,17 @@ seen, at most 8 times. A prefetch request refused only because its thread's clai
 counted but not required. It can happen only in a cycle in which the claim finds its line
 held, because an unheld claim that the rules allow is allocated at once.
 
+The model also keeps the store-miss hold of the same section as a 16-cycle count per
+thread, set by a refused store miss whose line is not held and cleared by the thread's
+store-miss allocation or held line. A store miss can be withdrawn after one refused cycle,
+as the drain does. Six directed phases check it: a thread at its cap whose loads and
+claim are refused while its store waits, and whose store takes the freed MSHR when offered
+again; a hold that ends after 16 cycles with no second offer, after which the claim is
+allocated in the next cycle; a load below the floor allocated during the hold; a prefetch
+refused for the hold alone; a refusal for the hold that leaves the window closed, so the
+other thread at N/2 takes the free MSHR; and a held line that ends the hold. The first
+five fail on the RTL without the hold. A random run offers each store miss once.
+
 Three deliberate test bugs, each applied to a copy of ``rtl/mshr`` and never to the
 product, were run in ``tb_mshr`` and each made it fail:
 
