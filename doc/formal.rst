@@ -36,7 +36,9 @@ with a limit of 300 s. The runner starts as many proofs at once as there are cor
 CPU affinity (what ``nproc`` reports), and never more. ``FORMAL_JOBS`` can lower that
 number. A larger value is cut to the number of cores with a note, because every proof runs
 one single-threaded solver and extra proofs would only share the cores and move each
-towards its limit. ``make formal-mutants`` follows the same rule. ``make formal
+towards its limit. The proofs with the greatest depth start first. ``.ci/run`` sets
+``FORMAL_JOBS=4``, because eight at once slowed ``mshr_unique_pf`` to within 3 s of its
+limit. ``make formal-mutants`` follows the same rule. ``make formal
 PROOFS="mshr_unique csb_once"`` runs a subset. A proof passes only when sby exits 0 and
 its status file says PASS. The target fails on anything else, except a FAIL that the
 known-issues list names as ``formal_<proof>``. We checked this with a stand-in for sby

@@ -96,9 +96,12 @@ def prove(args):
     if not proofs:
         print("error: no proofs found")
         return 1
+    # The deepest proofs start first, because they run longest and a late start would leave
+    # one of them alone at the end.
+    started = sorted(proofs, key=lambda sby: -int(sby_depth(sby)[1].replace("-", "0")))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         staged = {sby: stage_sby(sby, build / RTL_COPY, build / "sby" / sby.name) for sby in proofs}
-        runs = {sby: pool.submit(run_sby, staged[sby], build / sby.stem, args.timeout) for sby in proofs}
+        runs = {sby: pool.submit(run_sby, staged[sby], build / sby.stem, args.timeout) for sby in started}
     failed = known = 0
     for sby in proofs:
         name = f"formal_{sby.stem}"
