@@ -6,36 +6,15 @@ localparam int MIXED_OPS         = 3200;
 localparam int MIXED_STORE_EVERY = 7;
 localparam longint unsigned PROGRESS_STORE_REGION = 64'h40_0000;  // above the stream, in the private region
 
-// Core and L2 as in t_refill_mean
+// Core and L2 as in t_refill_mean, with every acquire logged
 task automatic progress_setup(bit late_replay);
-  core.oldest_first = 1;
-  core.burst = 1;
-  core.backoff_min = late_replay ? 4 : 0;
-  core.backoff_max = late_replay ? 8 : 0;
-  for (int t = 0; t < 2; t++) begin
-    core.disp_pct[t] = 100;
-    core.issue_pct[t] = 100;
-    core.commit_pct[t] = 100;
-    for (int c = 0; c < 6; c++) core.rpl[t][c] = 0;
-  end
-  l2.latency = 24;
-  l2.jitter = 0;
-  l2.beat_gap = 0;
-  l2.bp_acq = 0;
-  l2.bp_rel = 0;
-  l2.gap_gnt = 0;
-  l2.gap_prb = 0;
-  l2.gnt_beat_cycle.delete();
-  l2.gnt_beat_line.delete();
+  stream_setup(late_replay);
   l2.acq_log.delete();
   l2.log_acqs = 1;
 endtask
 
 task automatic progress_restore();
-  core.oldest_first = 0;
-  core.burst = 0;
-  core.backoff_min = 0;
-  core.backoff_max = 3;
+  stream_restore();
   l2.log_acqs = 0;
 endtask
 

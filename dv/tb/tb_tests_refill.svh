@@ -8,18 +8,9 @@ localparam int MEAN_ALTERNATE = 0;  // load i on pipe i mod 2
 localparam int MEAN_ANY_PIPE  = 1;
 localparam int MEAN_PIPE0     = 2;
 
-// Thread 0 loads 8 bytes from each of 4,000 consecutive lines, at byte 8 (i mod 8) of line i.
-// The rate is taken over 512-cycle windows from the first dispatch to the last grant beat
-// of the stream, leaving out the first and the last window.
-task automatic t_refill_mean(string name, int order, bit late_replay);
-  tb_op loads[$];
-  bit stream_line[longint unsigned];
-  longint unsigned base;
-  int start, last_beat, windows, worst, worst_window, total, missed, replays, refused;
-  int beats[$];
-
-  // core and L2 settings
-  base = priv_base(0);
+// A core that issues the oldest ready load of each pipe at once and commits as data arrives,
+// against an L2 that offers the first grant beat 24 cycles after the acquire
+task automatic stream_setup(bit late_replay);
   core.oldest_first = 1;
   core.burst = 1;
   core.backoff_min = late_replay ? 4 : 0;
@@ -39,6 +30,27 @@ task automatic t_refill_mean(string name, int order, bit late_replay);
   l2.gap_prb = 0;
   l2.gnt_beat_cycle.delete();
   l2.gnt_beat_line.delete();
+endtask
+
+task automatic stream_restore();
+  core.oldest_first = 0;
+  core.burst = 0;
+  core.backoff_min = 0;
+  core.backoff_max = 3;
+endtask
+
+// Thread 0 loads 8 bytes from each of 4,000 consecutive lines, at byte 8 (i mod 8) of line i.
+// The rate is taken over 512-cycle windows from the first dispatch to the last grant beat
+// of the stream, leaving out the first and the last window.
+task automatic t_refill_mean(string name, int order, bit late_replay);
+  tb_op loads[$];
+  bit stream_line[longint unsigned];
+  longint unsigned base;
+  int start, last_beat, windows, worst, worst_window, total, missed, replays, refused;
+  int beats[$];
+
+  base = priv_base(0);
+  stream_setup(late_replay);
 
   // the stream
   for (int i = 0; i < MEAN_LOADS; i++) begin
@@ -93,10 +105,7 @@ task automatic t_refill_mean(string name, int order, bit late_replay);
            start + (worst_window + 1) * MEAN_WINDOW - 1, MEAN_TARGET);
   $display("%s: %0d loads answered miss, %0d replays of the stream, %0d replays mshr_quota", name, missed, replays, refused);
 
-  core.oldest_first = 0;
-  core.burst = 0;
-  core.backoff_min = 0;
-  core.backoff_max = 3;
+  stream_restore();
   if (total * 32 < MEAN_TARGET * (windows - 2) * MEAN_WINDOW)
     $fatal(1, "%s: %0d bytes in %0d windows of %0d cycles, a mean below %0d bytes/cycle", name, total * 32, windows - 2,
            MEAN_WINDOW, MEAN_TARGET);

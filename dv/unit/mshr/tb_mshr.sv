@@ -1679,6 +1679,21 @@ module tb_mshr;
     l2_allow = 0;
   endtask
 
+  // The knobs shared by the random runs, which then set their own
+  task automatic random_knobs();
+    reset_knobs();
+    l2_gap_pct = 20;
+    acq_rdy_pct = 70;
+    vic_pct = 70;
+    settle_max = 6;
+    bg_pct = 60;
+    gack_pct = 70;
+    flush_pct = 8;
+    wbb_pct = 30;
+    vic_rand = 1'b1;
+    alloc_pct = 90;
+  endtask
+
   initial begin
     longint l;
     int base_cov;
@@ -2402,21 +2417,13 @@ module tb_mshr;
 
     // random traffic, the last two runs starve GrantAck so grant beats back up
     for (int run = 0; run < 6; run++) begin
-      reset_knobs();
+      random_knobs();
       l2_lat = 8 + (run % 3) * 10;
-      l2_gap_pct = 20;
-      acq_rdy_pct = 70;
-      vic_pct = 70;
-      settle_max = 6;
       bg_pct = (run == 3) ? 10 : 60;
       gack_pct = (run >= 4) ? 5 : 70;
       load_pct = 60;
-      flush_pct = 8;
       sm_pct = 30;
-      wbb_pct = 30;
-      vic_rand = 1'b1;
       hot_pct = 60;
-      alloc_pct = 90;
       wait_cycles(4000);
       drain($sformatf("random run %0d", run));
     end
@@ -2424,21 +2431,11 @@ module tb_mshr;
 
     // random traffic with prefetch requests
     for (int run = 0; run < 3; run++) begin
-      reset_knobs();
+      random_knobs();
       l2_lat = 8 + run * 8;
-      l2_gap_pct = 20;
-      acq_rdy_pct = 70;
-      vic_pct = 70;
-      settle_max = 6;
-      bg_pct = 60;
-      gack_pct = 70;
       load_pct = 60;
-      flush_pct = 8;
       sm_pct = 20;
-      wbb_pct = 30;
-      vic_rand = 1'b1;
       hot_pct = 70;
-      alloc_pct = 90;
       pf_pct = 30;
       wait_cycles(4000);
       drain($sformatf("random run %0d with prefetches", run));
@@ -2449,22 +2446,12 @@ module tb_mshr;
     begin
       automatic int base_timeout = cov_hold_timeout;
       automatic int base_taken = cov_hold_taken;
-      reset_knobs();
+      random_knobs();
       l2_lat = 16;
-      l2_gap_pct = 20;
-      acq_rdy_pct = 70;
-      vic_pct = 70;
-      settle_max = 6;
-      bg_pct = 60;
-      gack_pct = 70;
       load_pct = 70;
-      flush_pct = 8;
       sm_pct = 60;
       sm_once = 1'b1;
-      wbb_pct = 30;
-      vic_rand = 1'b1;
       hot_pct = 60;
-      alloc_pct = 90;
       pf_pct = 30;
       wait_cycles(4000);
       drain("random run with store misses offered once");
