@@ -92,7 +92,9 @@ spike:
 	$(MAKE) test TESTS="$(SPIKE_TESTS)"
 
 # LITMUS
-# The long litmus run sits outside CI. make test runs the short list.
+# The long litmus run sits outside CI. make test runs the short list. The long runs are
+# judged by their verdicts only, so their build skips coverage.
+litmus: COVERAGE = 0
 litmus:
 	python3 dv/litmus/rvwmo.py check
 	python3 scripts/run_tests.py --build $(BUILD)/litmus --litmus-list dv/tests/litmus_long.txt --litmus-only

@@ -1033,30 +1033,34 @@ Litmus test lists
 ``make test`` runs ``litmus_model`` and the short list ``dv/tests/litmus.txt``: one test
 per shape family (the shape with and without fences), 12 iterations per shape and
 placement, on fixed seeds. ``make litmus`` runs the model check and the long list
-``dv/tests/litmus_long.txt`` outside CI, with 150 iterations per shape and placement. The
+``dv/tests/litmus_long.txt`` outside CI, with 150 iterations per shape and placement, from
+a build without coverage, because with coverage 13 of the 14 runs outlast the runner's
+300 s limit on eight cores. The
 AMO and LR/SC shapes run as ``litmus_amo`` and ``litmus_lrsc``.
 
 Litmus results
 ~~~~~~~~~~~~~~
 
-Every outcome of ``make litmus`` was allowed by the model. The table gives how often the
-outcome that only a relaxed order explains was seen, out of 150 iterations per placement.
-For CoRR it is the forbidden outcome. The fenced shapes never showed their forbidden
-outcomes, which the run checks.
+Every outcome of ``make litmus`` on the present RTL was allowed by the model, and each of
+the 14 runs passed in 78 to 263 s. The table gives how often the outcome that only a
+relaxed order explains was seen in that run, out of 150 iterations per placement. For CoRR
+it is the forbidden outcome. The fenced shapes never showed their forbidden outcomes,
+which the run checks.
 
 ========== ============================ ============ ============
 Shape      Outcome                      cross        pair
 ========== ============================ ============ ============
-MP         r0=1 r1=0                    1            2
-SB         r0=0 r1=0                    94           123
+MP         r0=1 r1=0                    1            0
+SB         r0=0 r1=0                    95           137
 LB         r0=1 r1=1                    0            0
 CoRR       r0=1 r1=0 (forbidden)        0            0
-2+2W       x=1 y=1                      7            0
+2+2W       x=1 y=1                      2            0
 IRIW       r0=1 r1=0 r2=1 r3=0          0            0
 ========== ============================ ============ ============
 
-Three relaxed outcomes are never reached, so the perturbation does not show that the
-block may produce them:
+MP's relaxed outcome in the pair placement was not reached in this run, and the three
+below were reached in no run of the list so far, so the perturbation does not show that
+the block may produce them:
 
 * LB (r0=1 r1=1) in both placements. A store becomes visible only after it commits, and it
   commits after the older load of its thread, which needs that load's value first. We
