@@ -37,8 +37,8 @@ CPU affinity (what ``nproc`` reports), and never more. ``FORMAL_JOBS`` can lower
 number. A larger value is cut to the number of cores with a note, because every proof runs
 one single-threaded solver and extra proofs would only share the cores and move each
 towards its limit. The proofs with the greatest depth start first. ``.ci/run`` sets
-``FORMAL_JOBS=4``, because eight at once slowed ``mshr_unique_pf`` to within 3 s of its
-limit. ``make formal-mutants`` follows the same rule. ``make formal
+``FORMAL_JOBS=4``, because eight at once slowed the longest proofs to within a few seconds
+of their limit. ``make formal-mutants`` follows the same rule. ``make formal
 PROOFS="mshr_unique csb_once"`` runs a subset. A proof passes only when sby exits 0 and
 its status file says PASS. The target fails on anything else, except a FAIL that the
 known-issues list names as ``formal_<proof>``. We checked this with a stand-in for sby
@@ -90,6 +90,8 @@ mshr_floor       lw_mshr      a load below the floor is never refused       abc 
 mshr_floor_store lw_mshr      a store miss below the floor is never refused abc bmc3 -g       22    pass   17 s
 mshr_unique_pf   lw_mshr      ``mshr_unique`` with a free prefetch request  smtbmc Bitwuzla   24    pass   57 s
 mshr_target_pf   lw_mshr      ``mshr_target`` with a free prefetch request  smtbmc Bitwuzla   12    pass   53 s
+mshr_counts      lw_mshr      the claim's registered counts equal the       k-induction,      6     proven 17 s
+                              counts of the MSHR states                     smtbmc Bitwuzla
 mshr_floor_pf    lw_mshr      a load below the floor of demand MSHRs is     abc bmc3 -g       22    pass   25 s
                               never refused, with a free prefetch request
                               at floor 1, and the prefetch rules hold
@@ -106,9 +108,9 @@ pipe_latency     lw_load_pipe response exactly 4 cycles after issue unless  k-in
                               flushed                                       smtbmc Yices
 ================ ============ ============================================= ================= ===== ====== ========
 
-The times are those of a two-core CI run on an earlier RTL. On the present RTL, in one run
-of the fourteen proofs eight at a time on eight cores beside a synthesis run, ``mshr_floor_pf``
-took 82 s and ``mshr_unique_pf`` 202 s.
+The times are those of a two-core CI run on an earlier RTL, except that of ``mshr_counts``,
+which is from a run of three proofs at a time on eight cores beside a netlist simulation
+of eight threads. In that run ``mshr_unique`` took 182 s and ``mshr_unique_pf`` 174 s.
 
 Each depth was chosen as one that its proof reached well inside 5 minutes, before the
 atomics unit was connected, and none has been raised since. Yices was 5 to 10 times slower than Bitwuzla on these models.
@@ -214,17 +216,27 @@ width of the input, so a floor of 8 or more is clamped like any other and does n
 a small value at 4 MSHRs.
 
 The allocator decides a claim from registered counts (Leeward-LSU microarchitecture, MSHR
-file and load misses). ``mshr_unique`` asserts in every step that they equal the counts of
-the MSHR states, and the three floor proofs assume it, at a depth no greater than that of
-``mshr_unique``. Without the assumption ``mshr_floor_pf`` reached step 16 of 22 in its
-300 s limit, and with it the proof passed in 90 s beside one other proof.
+file and load misses). ``mshr_counts`` proves by k-induction that they equal the counts of
+the MSHR states in every reachable state. It runs in the environment of ``mshr_unique_pf``,
+which leaves the prefetch request free. The environments of ``mshr_unique`` and of the
+floor and cover proofs make the same assumptions and more, at the same sizes, so every
+state they reach is one that ``mshr_counts`` covers, and they assume the equality.
+Without the assumption ``mshr_floor_pf`` reached step 16 of 22 in its 300 s limit, and
+with it the proof passed in 90 s beside one other proof. ``mshr_unique`` and
+``mshr_unique_pf`` asserted the equality to depth 24 until it got a proof of its own; in
+one run of three proofs at a time beside a netlist simulation, ``mshr_unique_pf`` took
+404 s with the assertion and 174 s with the assumption. The environment of ``mshr_bound``
+answers an Upgrade with GrantData as well, which ``mshr_counts`` does not cover, so
+``mshr_bound`` neither assumes nor asserts the equality. In a trial that proved it for that
+environment by induction (34 s) and let ``mshr_bound`` assume it, ``mshr_bound`` had not
+finished after about 400 s, where it took 311 s without the assumption in the same run.
 
 Prefetch requests
 ~~~~~~~~~~~~~~~~~
 
-The four proofs whose names end in ``_pf`` or ``_cover`` leave the prefetch request
-(``pf_req_valid``, ``pf_req_thread``, ``pf_req_line``) free in every cycle. The other MSHR
-proofs tie ``pf_req_valid`` low. The wrapper marks the MSHR that a grant takes, which is
+``mshr_counts`` and the four proofs whose names end in ``_pf`` or ``_cover`` leave the
+prefetch request (``pf_req_valid``, ``pf_req_thread``, ``pf_req_line``) free in every
+cycle. The other MSHR proofs tie ``pf_req_valid`` low. The wrapper marks the MSHR that a grant takes, which is
 the one that was free in the grant cycle and holds the granted line in the next cycle, and
 moves the mark to the fill buffer that takes the MSHR over. From the marks and the thread
 of each valid MSHR it counts D(t), P(t) and H(t) of the accounting rules (interface
@@ -337,6 +349,7 @@ follow every target, load or byte instead of one picked by a free input.
 Proof            Checker            Assertions
 ================ ================== ==============================================
 mshr_unique      lw_mshr_checker    ``a_twin_unique``
+mshr_counts      lw_mshr_checker    ``a_claim_counts``
 mshr_target      lw_mshr_checker    ``a_twin_target_answered_once``,
                                     ``a_twin_target_before_gack``
 mshr_bound       lw_mshr_checker    ``a_twin_target_bound``, ``a_twin_slot_freed``
@@ -413,15 +426,23 @@ sq_shift_reversed          lsq_value      forwarded bytes shifted the wrong way 
 csb_mask_dropped           csb_once       a new CSB line records no byte mask         killed, 4 s
 csb_merge_ored             csb_value      a merge ORs the new bytes into the old ones killed, 8 s
 pipe_flush_ignored         pipe_latency   S4 answers a load flushed in S4             killed, 2 s
-mshr_pf_dup_line           mshr_unique_pf a prefetch ignores MSHRs holding its line   killed, 6 s
+mshr_pf_dup_line           mshr_unique_pf a prefetch ignores MSHRs holding its line   killed, 7 s
 mshr_floor_counts_prefetch mshr_floor_pf  the floor counts prefetch MSHRs             killed, 25 s
 mshr_pf_reserve_ignored    mshr_floor_pf  a prefetch needs one free MSHR, not the     killed, 21 s
                                           floor reserves
-mshr_pf_refusal_opens      mshr_floor_pf  a refused prefetch opens its thread's       killed, 15 s
+mshr_pf_refusal_opens      mshr_floor_pf  a refused prefetch opens its thread's       killed, 20 s
                                           fair-share window
+mshr_counts_alloc_dropped  mshr_counts    an allocation on pipe 0 is left out of the  killed, 6 s
+                                          claim's counts
 ========================== ============== =========================================== ============
 
-The whole target took 1 minute 36 seconds, with ``mshr_bound`` built with 2 MSHRs. The
+The patterns of ``mshr_store_dup_line``, ``mshr_pf_dup_line`` and ``mshr_pf_refusal_opens``
+no longer matched the allocator, whose store miss and prefetch now share one line search,
+and were written again against the present RTL with the same change. Those three rows
+and ``mshr_counts_alloc_dropped`` were run by themselves beside a netlist simulation, and
+their times are from those runs. ``mshr_store_dup_line`` now ignores the MSHRs in the
+shared search only while a store miss is offered. The whole target took 1 minute 36
+seconds, with ``mshr_bound`` built with 2 MSHRs. The
 times of the three ``mshr_bound`` entries are from one run at 4 MSHRs, one at a time and
 not pinned, by ``make formal-mutants`` with ``MUTANTS`` naming them. The whole target has
 not been run with ``mshr_bound`` at 4 MSHRs. For each entry caught by an abc proof the

@@ -436,8 +436,9 @@ module fv_mshr #(
 
   // CLAIM COUNTS
   // The allocator's registered view of the counts must equal the popcounts of the MSHR states.
-  // mshr_unique asserts it to its depth, and the floor proofs take it as given to keep their
-  // solver on the floor rule.
+  // mshr_counts proves it by induction, in the environment of mshr_unique_pf, which leaves the
+  // prefetch port free and so holds every other environment here. The unique and floor
+  // proofs take it as given to keep their solver on their own property.
   wire claim_counts_ok = dut.u_alloc.held_c[0] == occ[0+:CNT_W] &&
                          dut.u_alloc.held_c[1] == occ[CNT_W+:CNT_W] &&
                          dut.u_alloc.dem_c[0] == dut.dem[0+:CNT_W] &&
@@ -446,8 +447,10 @@ module fv_mshr #(
 
   always @* begin
     if (rst_n) begin
-`ifdef FV_UNIQUE
+`ifdef FV_COUNTS
       assert (claim_counts_ok);
+`elsif FV_UNIQUE
+      assume (claim_counts_ok);
 `elsif FV_FLOOR
       assume (claim_counts_ok);
 `endif
