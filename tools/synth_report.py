@@ -288,6 +288,16 @@ def main():
     print("Registers without reset (flops)")
     for name, count in sorted(unreset.items()):
         print(f"  {count:>6}  {name}")
+
+    # Hold and the reset synchronizer's paths are mended in layout, so only setup of
+    # the other paths can miss here.
+    missed = [f"setup at {corner} ({wns:.1f} ps)" for corner, (wns, _, _, _) in corners.items()
+              if corner.endswith("(no reset)") and wns < 0]
+    print()
+    if missed:
+        print("MISSED: " + ", ".join(missed))
+        return 1
+    print("Setup met at both corners without the reset synchronizer's paths")
     return 0
 
 

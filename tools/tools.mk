@@ -1,6 +1,10 @@
 GATESYN ?= gatesyn
 POPPY   ?= poppy
 
+# Threads of synthesis, timing, equivalence and netlist runs: every core of the machine,
+# since these steps run one at a time outside CI.
+FLOW_THREADS ?= $(shell nproc)
+
 # The four-state simulator, for planted bugs that only an unknown value shows.
 FOUR_STATE_SIM := poppy
 
@@ -50,7 +54,7 @@ LAYPNR        ?= laypnr
 SYNTH_DIR     ?= $(BUILD)/synth
 SYNTH_PARAMS  ?=
 SYNTH_SDC     := syn/lw_top.sdc
-SYNTH_THREADS ?= 4
+SYNTH_THREADS ?= $(FLOW_THREADS)
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 asap7_libs = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_$(1)_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_$(1)_nldm_220122.lib.gz \
@@ -158,7 +162,7 @@ port-ref:
 # synthesized netlist instead.
 GLS_DIR     ?= $(BUILD)/gls
 GLS_NETLIST ?= $(LAYOUT_RESULTS)/6_final.v
-GLS_THREADS ?= 2
+GLS_THREADS ?= $(FLOW_THREADS)
 GLS_TESTS   ?= hit_latency two_loads_per_cycle miss_refill store_throughput_4lines probe_cross_acquire \
   amo_all flush_inflight reset_mid_traffic pf_merge_install
 GLS_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
@@ -220,7 +224,7 @@ EQ_NETLIST      ?= $(LAYOUT_RESULTS)/6_final.v
 EQ_LAID_OUT     ?= $(LAYOUT_RESULTS)/1_2_yosys.v
 EQ_HIER          = $(SYNTH_DIR)/lw_top.hier.v
 EQ_STAGES        = $(SYNTH_DIR)/stages
-EQ_THREADS      ?= 2
+EQ_THREADS      ?= $(FLOW_THREADS)
 EQ_WALL         ?= 3600
 EQ_RESET_CYCLES ?= 4
 EQ_LIBS          = $(SYNTH_LIBS_WC)
@@ -232,6 +236,9 @@ EQ_JOBS          = $(shell python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --jo
 EQ_JOB_KEYS      = --liberty $(EQ_LIBS) --mode replace --key golden_x=dont_care --key coarse_cells=true \
   --key control_rule=off --threads $(EQ_THREADS) --wall $(EQ_WALL)
 EQ_FINDINGS_OK   = '^(box|file|memory|module|wire|x) '
+# Synthesis and the unit stages read arrays as registers (read_rtl -arrays registers), so
+# the reference names the bits of an array as the netlist does, and registers pair by name.
+EQ_REF_NAMES    := --names flat
 
 .PHONY: eqcheck eqcheck-inputs
 
@@ -251,7 +258,7 @@ eqcheck-inputs:
 	@# top job
 	folder=$(EQ_DIR)/top; mkdir -p $$folder/in $$folder/ref; \
 	boxed=$$(python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --boxed); \
-	$(GATESYN) ref --top $(TOP) --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) --boxes-by-parameters \
+	$(GATESYN) ref $(EQ_REF_NAMES) --top $(TOP) --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) --boxes-by-parameters \
 	  $(addprefix -G,$(SYNTH_PARAMS)) -o $$folder/ref/ref.v --findings $$folder/ref.findings \
 	  -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 || { echo "error: gatesyn ref failed for top" >&2; exit 1; }; \
 	if grep -vE $(EQ_FINDINGS_OK) $$folder/ref.findings; then echo "error: findings of a kind the job does not handle in top" >&2; exit 1; fi; \
@@ -273,7 +280,7 @@ eqcheck-inputs:
 	  set -- $$unit; module=$$1; clocked=$$2; shift 2; params="$$*"; \
 	  boxed=$$(python3 tools/eq_units.py units --list $(RTL_F) --top $$module --modules) || exit 1; \
 	  echo "$$job: $$module, clocked $$clocked, parameters $$params, boxed $$boxed"; \
-	  $(GATESYN) ref --top $$module --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) --boxes-by-parameters \
+	  $(GATESYN) ref $(EQ_REF_NAMES) --top $$module --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) --boxes-by-parameters \
 	    $$params -o $$folder/ref/ref.v --findings $$folder/ref.findings -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 \
 	    || { echo "error: gatesyn ref failed for $$job" >&2; exit 1; }; \
 	  if grep -vE $(EQ_FINDINGS_OK) $$folder/ref.findings; then \
@@ -296,7 +303,7 @@ eqcheck-inputs:
 	    --output $$folder/in/net.v) || { echo "error: no inputs for $$job" >&2; exit 1; }; \
 	  set -- $$unit; module=$$1; clocked=$$2; shift 2; params="$$*"; \
 	  echo "$$job: $$module, clocked $$clocked, parameters $$params"; \
-	  $(GATESYN) ref --top $$module --blackbox $(SRAM_MACRO) $$params -o $$folder/ref/ref.v \
+	  $(GATESYN) ref $(EQ_REF_NAMES) --top $$module --blackbox $(SRAM_MACRO) $$params -o $$folder/ref/ref.v \
 	    --findings $$folder/ref.findings -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 \
 	    || { echo "error: gatesyn ref failed for $$job" >&2; exit 1; }; \
 	  if grep -vE $(EQ_FINDINGS_OK) $$folder/ref.findings; then \
