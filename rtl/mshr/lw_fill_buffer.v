@@ -436,12 +436,12 @@ module lw_fill_buffer #(
         last_in[bw_fb] <= 1'b1;
       end
 
-      // flush, except the buffer taking a line, whose fields are still stale
+      // flush of live targets, except in the buffer taking a line, whose fields are stale
       if (flush_valid) begin
         for (i = 0; i < FILL_BUFFERS; i = i + 1) begin
           for (k = 0; k < TARGETS; k = k + 1) begin
-            if (!(mv_valid && mv_fb == i[FB_IDX_W-1:0]) && tdata[i*TARGETS+k][0] == flush_thread &&
-                flushed(
+            if (tlive[i][k] && !(mv_valid && mv_fb == i[FB_IDX_W-1:0]) &&
+                tdata[i*TARGETS+k][0] == flush_thread && flushed(
                     tdata[i*TARGETS+k][ROB_LSB+:ROB_W], flush_rob
                 ))
               tlive[i][k] <= 1'b0;

@@ -539,7 +539,7 @@ module lw_mshr #(
                        !mshr_used[use_midx[u*MSHR_IDX_W+:MSHR_IDX_W]];
       use_first[u] = use_first[u] && use_valid[u];
     end
-    if (use_first[0] && use_fb[0] == use_fb[1] &&
+    if (use_first[0] && use_first[1] && use_fb[0] == use_fb[1] &&
         (use_fb[0] ? use_fidx[0+:FB_IDX_W] == use_fidx[FB_IDX_W+:FB_IDX_W] :
                      use_midx[0+:MSHR_IDX_W] == use_midx[MSHR_IDX_W+:MSHR_IDX_W]))
       use_first[1] = 1'b0;

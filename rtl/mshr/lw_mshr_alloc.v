@@ -680,9 +680,14 @@ module lw_mshr_alloc #(
     end
   end
 
-  always @(posedge clk) begin
-    claim_rob  <= claim_rob_nx;
-    claim_line <= claim_line_nx;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_rob  <= {2 * ROB_W{1'b0}};
+      claim_line <= {2 * LINE_W{1'b0}};
+    end else begin
+      claim_rob  <= claim_rob_nx;
+      claim_line <= claim_line_nx;
+    end
   end
 
   // S4 ANSWER

@@ -249,10 +249,10 @@ module lw_mshr_entry #(
       vic_wait[i] = state[i] == ST_VIC;
       vic_want[i] = state[i] == ST_VIC && !slot_busy[i];
       for (k = 0; k < MSHRS; k = k + 1) begin
-        if (hidden[k] && slot_set[k*SET_W+:SET_W] == line[i][SET_W-1:0]) vic_want[i] = 1'b0;
+        if (vic_want[i] && hidden[k] && slot_set[k*SET_W+:SET_W] == line[i][SET_W-1:0]) vic_want[i] = 1'b0;
       end
       for (k = 0; k < FILL_BUFFERS; k = k + 1) begin
-        if (fb_unshown[k] && fb_line[k*LINE_W+:SET_W] == line[i][SET_W-1:0]) vic_want[i] = 1'b0;
+        if (vic_want[i] && fb_unshown[k] && fb_line[k*LINE_W+:SET_W] == line[i][SET_W-1:0]) vic_want[i] = 1'b0;
       end
     end
 
@@ -349,7 +349,7 @@ module lw_mshr_entry #(
       // The grant would hand a second buffer to a slot whose first buffer still holds it.
       acq_want[i] = state[i] == ST_READY && !slot_hold[i];
       for (w = 0; w < WBB_ENTRIES; w = w + 1) begin
-        if (wbb_valid[w] && wbb_line[w*LINE_W+:LINE_W] == line[i]) acq_want[i] = 1'b0;
+        if (acq_want[i] && wbb_valid[w] && wbb_line[w*LINE_W+:LINE_W] == line[i]) acq_want[i] = 1'b0;
       end
     end
     acq_thr_any = 2'b00;
@@ -474,11 +474,11 @@ module lw_mshr_entry #(
         tlive[la_idx] <= {TARGETS{1'b0}};
       end
 
-      // flush
+      // flush of live targets
       if (flush_valid) begin
         for (i = 0; i < MSHRS; i = i + 1) begin
           for (k = 0; k < TARGETS; k = k + 1) begin
-            if (tdata[i*TARGETS+k][0] == flush_thread && flushed(
+            if (tlive[i][k] && tdata[i*TARGETS+k][0] == flush_thread && flushed(
                     tdata[i*TARGETS+k][ROB_LSB+:ROB_W], flush_rob
                 ))
               tlive[i][k] <= 1'b0;
