@@ -18,13 +18,14 @@ if {[llength $port_reference] == 0} {
 
 # The offsets cover the core's and the L2's flops anywhere in the tree. The late offset
 # must cover the latest insertion delay less the pin's arrival, and the early offset the
-# pin's arrival less the earliest insertion delay, at both corners. Sign-off attempt 4
-# spread 62.8 ps at WC and 34.1 ps at BC, and its arrival at this pin was not kept.
-# The pin is taken to be the earliest sink, and each offset is the larger corner's figure
-# plus 20 ps. Release 1.0 needed 24.7 ps of the late offset and 16.6 ps of the early one.
+# pin's arrival less the earliest insertion delay, at both corners. Each offset is the
+# larger corner's figure plus 20 ps. The late one comes from sign-off attempt 4, which
+# spread 62.8 ps at WC. The early one comes from layout attempt 9, where the pin was
+# 30.9 ps behind the earliest sink at BC. A larger early offset lowers the minimum input
+# delays and raises the maximum output delays, so it only tightens the ports.
 # The layout report fails when either offset no longer covers a corner.
 set port_offset_late 82.8
-set port_offset_early 20.0
+set port_offset_early 50.9
 
 # PORT GROUPS
 set core_inputs [get_ports {disp_ld_valid* disp_ld_thread* disp_ld_rob* disp_ld_size* disp_ld_signed*
