@@ -26,8 +26,8 @@ module lw_dtlb_addr (
   // base alone, so S2 only has to pick one of three.
   wire              negative_s1 = offset_s1[OFFSET_W-1];
   wire [OFFSET_W:0] low_s1 = {1'b0, base_s1[OFFSET_W-1:0]} + {1'b0, offset_s1};
-  wire [HIGH_W-1:0] high_up_s1 = base_s1[63:OFFSET_W] + 1'b1;
-  wire [HIGH_W-1:0] high_down_s1 = base_s1[63:OFFSET_W] - 1'b1;
+  wire [HIGH_W-1:0] high_up_s1 = base_s1[63:OFFSET_W] ^ below_all(base_s1[63:OFFSET_W]);
+  wire [HIGH_W-1:0] high_down_s1 = base_s1[63:OFFSET_W] ^ below_all(~base_s1[63:OFFSET_W]);
 
   assign carry_12_s1 = low_s1[OFFSET_W];
 
@@ -60,5 +60,24 @@ module lw_dtlb_addr (
   wire [HIGH_W-1:0] high_s2 = step_up_s2 ? high_up_s2 : step_down_s2 ? high_down_s2 : base_high_s2;
 
   assign va_s2 = {high_s2, low_s2};
+
+  // PREFIX
+  // Bit i is set when every bit below i is set, in log depth. Synthesis built the plain
+  // +1 and -1 of the upper bits as ripple chains that missed the S1 input paths.
+  function [HIGH_W-1:0] below_all;
+    /* verilator lint_off UNUSEDSIGNAL */  // the top bit has nothing above it
+    input [HIGH_W-1:0] bits;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [HIGH_W-1:0] prefix;
+    integer span;
+    integer n;
+    begin
+      prefix = {bits[HIGH_W-2:0], 1'b1};
+      for (span = 1; span < HIGH_W; span = span * 2) begin
+        for (n = HIGH_W - 1; n >= span; n = n - 1) prefix[n] = prefix[n] & prefix[n-span];
+      end
+      below_all = prefix;
+    end
+  endfunction
 
 endmodule
