@@ -321,10 +321,11 @@ module lw_mshr_alloc #(
     end
   end
 
+  // Last cycle's events are summed on their own first, so each count takes one adder.
   always @* begin
     for (c = 0; c < 2; c = c + 1) begin
-      held_c[c] = held_q[c];
-      dem_c[c]  = dem_q[c];
+      held_c[c] = {CNT_W{1'b0}};
+      dem_c[c]  = {CNT_W{1'b0}};
       if (ev_al_q[0] && ev_al_thr_q[0] == c[0]) begin
         held_c[c] = held_c[c] + {{(CNT_W - 1) {1'b0}}, 1'b1};
         dem_c[c]  = dem_c[c] + {{(CNT_W - 1) {1'b0}}, 1'b1};
@@ -346,7 +347,11 @@ module lw_mshr_alloc #(
         if (!ev_fr_pf_q) dem_c[c] = dem_c[c] - {{(CNT_W - 1) {1'b0}}, 1'b1};
       end
     end
-    free_c = ALL - held_c[0] - held_c[1];
+    free_c = ALL - held_q[0] - held_q[1] - held_c[0] - held_c[1];
+    for (c = 0; c < 2; c = c + 1) begin
+      held_c[c] = held_q[c] + held_c[c];
+      dem_c[c]  = dem_q[c] + dem_c[c];
+    end
   end
 
   // REQUEST DECISION
