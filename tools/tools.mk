@@ -236,9 +236,12 @@ EQ_JOBS          = $(shell python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --jo
 EQ_JOB_KEYS      = --liberty $(EQ_LIBS) --mode replace --key golden_x=dont_care --key coarse_cells=true \
   --key control_rule=off --threads $(EQ_THREADS) --wall $(EQ_WALL)
 EQ_FINDINGS_OK   = '^(box|file|memory|module|wire|x) '
-# Synthesis and the unit stages read arrays as registers (read_rtl -arrays registers), so
-# the reference names the bits of an array as the netlist does, and registers pair by name.
-EQ_REF_NAMES    := --names flat
+# Synthesis reads arrays as registers (read_rtl -arrays registers). The reference of a
+# job in EQ_FLAT_JOBS names the bits of an array as the netlist does, which the MSHR file
+# needs for its claim's two-entry count arrays to find partners. The other references keep
+# the word names, because under flat names the load queue's entry arrays become single
+# vectors written at a run-time index, and its job gave no verdict in 37 minutes.
+EQ_FLAT_JOBS    ?= u_mshr
 
 .PHONY: eqcheck eqcheck-inputs
 
@@ -258,7 +261,7 @@ eqcheck-inputs:
 	@# top job
 	folder=$(EQ_DIR)/top; mkdir -p $$folder/in $$folder/ref; \
 	boxed=$$(python3 tools/eq_units.py units $(EQ_UNITS_ARGS) --boxed); \
-	$(GATESYN) ref $(EQ_REF_NAMES) --top $(TOP) --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) --boxes-by-parameters \
+	$(GATESYN) ref --top $(TOP) --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) --boxes-by-parameters \
 	  $(addprefix -G,$(SYNTH_PARAMS)) -o $$folder/ref/ref.v --findings $$folder/ref.findings \
 	  -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 || { echo "error: gatesyn ref failed for top" >&2; exit 1; }; \
 	if grep -vE $(EQ_FINDINGS_OK) $$folder/ref.findings; then echo "error: findings of a kind the job does not handle in top" >&2; exit 1; fi; \
@@ -280,7 +283,7 @@ eqcheck-inputs:
 	  set -- $$unit; module=$$1; clocked=$$2; shift 2; params="$$*"; \
 	  boxed=$$(python3 tools/eq_units.py units --list $(RTL_F) --top $$module --modules) || exit 1; \
 	  echo "$$job: $$module, clocked $$clocked, parameters $$params, boxed $$boxed"; \
-	  $(GATESYN) ref $(EQ_REF_NAMES) --top $$module --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) --boxes-by-parameters \
+	  $(GATESYN) ref --top $$module --blackbox $(SRAM_MACRO) $$(printf -- '--blackbox %s ' $$boxed) --boxes-by-parameters \
 	    $$params -o $$folder/ref/ref.v --findings $$folder/ref.findings -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 \
 	    || { echo "error: gatesyn ref failed for $$job" >&2; exit 1; }; \
 	  if grep -vE $(EQ_FINDINGS_OK) $$folder/ref.findings; then \
@@ -303,7 +306,8 @@ eqcheck-inputs:
 	    --output $$folder/in/net.v) || { echo "error: no inputs for $$job" >&2; exit 1; }; \
 	  set -- $$unit; module=$$1; clocked=$$2; shift 2; params="$$*"; \
 	  echo "$$job: $$module, clocked $$clocked, parameters $$params"; \
-	  $(GATESYN) ref $(EQ_REF_NAMES) --top $$module --blackbox $(SRAM_MACRO) $$params -o $$folder/ref/ref.v \
+	  names=$$(case " $(EQ_FLAT_JOBS) " in *" $$job "*) echo --names flat;; esac); \
+	  $(GATESYN) ref $$names --top $$module --blackbox $(SRAM_MACRO) $$params -o $$folder/ref/ref.v \
 	    --findings $$folder/ref.findings -f $(RTL_F) $(SRAM_MACRO_V) > $$folder/ref.log 2>&1 \
 	    || { echo "error: gatesyn ref failed for $$job" >&2; exit 1; }; \
 	  if grep -vE $(EQ_FINDINGS_OK) $$folder/ref.findings; then \
