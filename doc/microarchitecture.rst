@@ -705,6 +705,14 @@ kind or a cause), and every read of it that has an effect is qualified by a vali
 state bit that is reset. Tags, data macros and PLRU bits are not reset by design, and
 the MESI state beside the tags is reset to I. A new register follows the same rule.
 
+The qualifying bit must stand in the same expression as the field. A flush or a line
+match that compares the fields of every entry carries each entry's own valid, live or
+wanted bit, even where a dead entry could only clear a bit that is already 0. In the RTL
+such a compare with an unknown field skips its write, but in the gates the unknown value
+reached a live bit and the late answer port of ``make gls``. The MSHR claim's line and
+ROB id are reset for the same reason, because the claim's age compared them before any
+claim was made.
+
 The lists of ``make elab`` count registers but do not name them, so the flops without
 reset are taken from the netlist of ``make synth``, in which every register keeps its
 path name and its cell type shows whether it has an asynchronous reset. The synthesis
