@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked
-concrete cases through it and reported the faults they could show. A second reading of
+The plan was reviewed before design work, apart from its writing. The review worked
+concrete cases through it and reported the faults it could show. A second reading of
 the plan and the requirements added rows 14 to 18, and rows 23 and 24 were found after
-the first landing. Rows 19 to 22 come from the review of the pipelined drain, which
+the first RTL was integrated. Rows 19 to 22 come from the review of the pipelined drain, which
 changed the architecture of the committed store buffer. That review was given the
 requirements and the drain's written plan. Its findings arrived after the first RTL of
 the drain had been written, and the plan and the RTL were both changed for them. Rows
@@ -221,7 +221,7 @@ or run that covers it. A test marked "planned" does not exist yet.
        ``tb_csb`` (one thread storing to the line every 1 to 4 cycles with bank grant
        delays, and the hot line bound assertion), ``corr_two_thread``
    * - 23
-     - Found in code review after the first landing. The core commits a flagged older
+     - Found in code review of the first integrated RTL. The core commits a flagged older
        load and a younger store of one thread in one cycle. The load is refused and the
        thread flushes from it, but the store slot was accepted, so a store from the
        squashed path reaches memory.
@@ -231,7 +231,7 @@ or run that covers it. A test marked "planned" does not exist yet.
        at dispatch.
      - ``commit_order``, ``random_c1``, ``tb_lsq``
    * - 24
-     - Found in the first landing's measurements. Stores cycle over four lines held in
+     - Found in the first measurements of the integrated RTL. Stores cycle over four lines held in
        M. A commit to a draining entry waited, and the drain took one line at a time, so
        the block took 0.197 stores per cycle against one.
      - Medium (target)

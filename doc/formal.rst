@@ -438,7 +438,7 @@ mshr_counts_alloc_dropped  mshr_counts    an allocation on pipe 0 is left out of
 
 The patterns of ``mshr_store_dup_line``, ``mshr_pf_dup_line`` and ``mshr_pf_refusal_opens``
 no longer matched the allocator, whose store miss and prefetch now share one line search,
-and were written again against the present RTL with the same change. Those three rows
+and were written again against that search with the same change. Those three rows
 and ``mshr_counts_alloc_dropped`` were run by themselves beside a netlist simulation, and
 their times are from those runs. ``mshr_store_dup_line`` now ignores the MSHRs in the
 shared search only while a store miss is offered. The whole target took 1 minute 36

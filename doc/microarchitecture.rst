@@ -719,7 +719,9 @@ path name and its cell type shows whether it has an asynchronous reset. The synt
 summary lists them by register. In the netlist of the design that added this section,
 56,738 of the 62,495 flops have no reset. They belong to 251 registers, which fall into
 the groups below. We read where each group is used and followed each single-bit register
-to its readers. Every group is qualified as listed, and no control flop lacks a reset.
+to its readers and found every group qualified as listed. That reading missed the
+fields of dead entries in the flush compares and the claim's line and ROB id, which the
+paragraph above describes and which a failure of ``make gls`` showed.
 
 ============ ============================================= ===================================
 Unit         Registers without reset                       Qualified by

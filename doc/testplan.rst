@@ -1041,7 +1041,7 @@ AMO and LR/SC shapes run as ``litmus_amo`` and ``litmus_lrsc``.
 Litmus results
 ~~~~~~~~~~~~~~
 
-Every outcome of ``make litmus`` on the present RTL was allowed by the model, and each of
+Every outcome of ``make litmus`` on commit 3fe24ae was allowed by the model, and each of
 the 14 runs passed in 78 to 263 s. The table gives how often the outcome that only a
 relaxed order explains was seen in that run, out of 150 iterations per placement. For CoRR
 it is the forbidden outcome. The fenced shapes never showed their forbidden outcomes,
