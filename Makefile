@@ -74,10 +74,10 @@ TEST_RESULTS = $(if $(RESULTS),$(RESULTS),$(TEST_DIR)/results.tsv)
 
 # The coverage check runs even when a test failed, so both verdicts are printed.
 test:
-	status=0; python3 scripts/run_tests.py --build $(TEST_DIR) $(if $(TESTS),--only $(TESTS)) \
+	status=0; rm -f $(TEST_RESULTS); python3 scripts/run_tests.py --build $(TEST_DIR) $(if $(TESTS),--only $(TESTS)) \
 	  --results $(TEST_RESULTS) || status=$$?; \
 	$(if $(COVER_ON),python3 scripts/coverage.py --results $(TEST_RESULTS) --merged $(TEST_DIR)/coverage.dat \
-	  $(if $(TESTS),--subset) || status=1;) exit $$status
+	  $(if $(TESTS),--subset) || status=1;,echo "coverage check not run: COVERAGE=$(COVERAGE) SIM=$(SIM)";) exit $$status
 
 # SPIKE TRACES
 # Outside CI. The programs are compiled and run on Spike, their traces in the same folder
@@ -88,6 +88,7 @@ SPIKE_CASES := dv/tests/cases/spike
 SPIKE_TESTS := $(addprefix spike_,$(basename $(notdir $(filter-out %/crt0.S,$(wildcard $(SPIKE_CASES)/*.S $(SPIKE_CASES)/*.c)))))
 
 spike:
+	@test -n "$(SPIKE_TESTS)" || { echo "error: no programs in $(SPIKE_CASES)" >&2; exit 1; }
 	python3 scripts/spike_trace.py --build $(BUILD)/spike --spike $(SPIKE) --cc $(RISCV_CC)
 	$(MAKE) test TESTS="$(SPIKE_TESTS)"
 

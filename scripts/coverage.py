@@ -192,6 +192,8 @@ def report_code(lines, branches, uncovered):
                 if not count:
                     print(f"    missed branch {line}:{column} {kind}")
     print(f"{'total':32} {cell(*totals[:2])} {cell(*totals[2:])}")
+    if not totals[1] or not totals[3]:
+        failures.append("no line or branch points under rtl/, coverage was not recorded")
     if below(*totals[:2], LINE_TARGET):
         failures.append(f"total lines {percent(*totals[:2]):.1f}% below {LINE_TARGET:.0f}%")
     if below(*totals[2:], BRANCH_TARGET):

@@ -936,7 +936,11 @@ def in_copy(templates, folder):
 
 
 def run(options):
-    rows = [row for row in read_table() if not options.ids or row["id"] in options.ids]
+    table = read_table()
+    unknown = sorted(set(options.ids or ()) - {row["id"] for row in table})
+    if unknown:
+        sys.exit(f"error: no such row in {TABLE}: {' '.join(unknown)}")
+    rows = [row for row in table if not options.ids or row["id"] in options.ids]
     if not rows:
         sys.exit(f"error: no rows in {TABLE}")
     templates = simulators([row["test"] for row in rows], "mutants")

@@ -60,6 +60,7 @@ def build(top, files, folder, jobs, runtime=None, commands=None):
 
 def run(name, top, files, obj, folder, args, commands=None):
     folder.mkdir(parents=True, exist_ok=True)
+    (folder / "coverage.dat").unlink(missing_ok=True)
     words = args.split()
     seed = os.environ.get("SEED") or "1"
     for word in words:
@@ -133,12 +134,13 @@ def timed(function, *args):
 
 
 def read_list(path):
+    if not path.is_file():
+        sys.exit(f"error: cannot read {path}")
     entries = {}
-    if path.is_file():
-        for line in path.read_text().splitlines():
-            words = line.split(None, 1)
-            if words and not words[0].startswith("#"):
-                entries[words[0]] = words[1].strip() if len(words) > 1 else ""
+    for line in path.read_text().splitlines():
+        words = line.split(None, 1)
+        if words and not words[0].startswith("#"):
+            entries[words[0]] = words[1].strip() if len(words) > 1 else ""
     return entries
 
 
@@ -230,7 +232,7 @@ def main():
             passed += 1
             note = "  unexpected pass, listed as a known issue" if name in expected else ""
             print(f"PASS {name}  {seconds:.0f} s{note}")
-        elif name in expected:
+        elif name in expected and state == "fail":
             known += 1
             print(f"KNOWN {name}  {state}: {expected[name]}  [{log}]")
         else:
