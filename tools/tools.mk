@@ -23,10 +23,11 @@ ELAB_RULES    := --rules chip --no-latches --portable
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	rm -f $(BUILD)/elab/record.json
+	rm -f $(BUILD)/elab/record.json $(BUILD)/elab/latch.txt
 	$(GATESYN) --run-record $(BUILD)/elab/record.json lint --top $(TOP) $(ELAB_RULES) $(ELAB_MACROS) \
 	  --lists $(BUILD)/elab/ -f $(RTL_F) 2>&1 | tee $(BUILD)/elab/lint.log
 	@grep -q '"exit_code": *0' $(BUILD)/elab/record.json || { echo "error: elab record does not say pass" >&2; exit 1; }
+	@test -f $(BUILD)/elab/latch.txt || { echo "error: no latch list was written" >&2; exit 1; }
 	@if [ -s $(BUILD)/elab/latch.txt ]; then echo "error: latches or gates found" >&2; cat $(BUILD)/elab/latch.txt; exit 1; fi
 	@if grep -F '[SV-227]' $(BUILD)/elab/lint.log; then echo "error: a variable becomes a latch" >&2; exit 1; fi
 	@if grep -F '[SV-276]' $(BUILD)/elab/lint.log; then echo "error: a read can pass the end of its array" >&2; exit 1; fi
