@@ -1268,7 +1268,8 @@ commands in a third run:
   (``equiv_struct``), so the logic that the row leaves unchanged is shared by both sides.
 * Each pair is proved from its input cone over five cycles (``equiv_simple -seq 5``), and the
   pairs left by induction over five cycles (``equiv_induct -seq 5``), which assumes that every
-  pair held in the cycles before.
+  pair held in the cycles before. No base case is proved, so a pair that differs only before
+  all pairs have agreed for five cycles is taken as equal.
 * ``equiv_status -assert`` must then report at least one pair and none unproven.
 
 Reset is made a synchronous input (``async2sync``) that is free in every cycle, so a changed
